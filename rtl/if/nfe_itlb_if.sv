@@ -1,0 +1,15 @@
+interface nfe_itlb_if;
+  import nfe_pkg::*;
+
+  // lookup answered in the same cycle from flops
+  logic req;
+  vaddr_t vaddr;
+  logic hit;
+  logic [PPN_W-1:0] ppn;
+  logic fault;
+  logic [CAUSE_W-1:0] cause;
+
+  modport itlb(input req, input vaddr, output hit, output ppn, output fault, output cause);
+
+  modport fetch(output req, output vaddr, input hit, input ppn, input fault, input cause);
+endinterface

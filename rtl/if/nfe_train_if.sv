@@ -1,0 +1,33 @@
+interface nfe_train_if;
+  import nfe_pkg::*;
+
+  // writes land in the cycle they are presented
+  logic btb_we;
+  logic [BTB_SET_W-1:0] btb_set;
+  logic [1:0] btb_way;
+  btb_entry_t btb_entry;
+
+  logic [BTB_SLOTS-1:0] bim_we;
+  logic [BIM_IDX_W-1:0] bim_idx;
+  logic [BTB_SLOTS-1:0][1:0] bim_ctr;
+
+  modport ctrl(
+      output btb_we,
+      output btb_set,
+      output btb_way,
+      output btb_entry,
+      output bim_we,
+      output bim_idx,
+      output bim_ctr
+  );
+
+  modport bpu(
+      input btb_we,
+      input btb_set,
+      input btb_way,
+      input btb_entry,
+      input bim_we,
+      input bim_idx,
+      input bim_ctr
+  );
+endinterface
