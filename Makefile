@@ -1,0 +1,74 @@
+OBJ ?= obj
+BUILD ?= build
+PARAMS ?=
+VENV ?= .venv
+SPIKE ?= $(abspath $(VENV))/bin/spike
+RISCV_GCC ?= riscv64-unknown-elf-gcc
+export SPIKE RISCV_GCC
+
+RTL_F := rtl/nfe.f
+TOP := nfe_top
+SWEEP_ENDS := UOC_SETS=16 UOC_SETS=64 FTQ_DEPTH=16 FTQ_DEPTH=64 TAGE_TABLES=4 TAGE_TABLES=8
+
+SW_CFLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -nostdlib -nostartfiles -ffreestanding -static -O2 -T sw/link.ld
+SW_ELFS := sw/calltree.elf sw/smc.elf sw/bb8.elf sw/bb4.elf sw/uoc_half.elf
+
+.PHONY: all sw lint test elab sweep model spike clean synth pnr
+
+all: $(OBJ)/nfe_harness sw
+
+include dv/harness/harness.mk
+include dv/tb/tb.mk
+
+sw: $(SW_ELFS)
+
+sw/calltree.elf: sw/crt0.S sw/calltree.c sw/link.ld
+	$(RISCV_GCC) $(SW_CFLAGS) sw/crt0.S sw/calltree.c -o $@
+
+sw/%.elf: sw/%.S sw/kernel.inc sw/link.ld
+	$(RISCV_GCC) $(SW_CFLAGS) -Isw $< -o $@
+
+spike: $(SPIKE)
+
+$(SPIKE):
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet spike
+
+# lint: every shipped build, waivers in rtl/lint
+lint:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(RTL_F)
+	slang --top $(TOP) -f $(RTL_F)
+	for build in $(SWEEP_ENDS); do \
+	  verilator --lint-only -Wall --top-module $(TOP) -G$$build rtl/lint/waivers.vlt -f $(RTL_F) || exit 1; \
+	  slang --top $(TOP) -G $$build -f $(RTL_F) || exit 1; \
+	done
+
+# elab: yosys finds no latch, loop, undriven or multiply driven net
+elab:
+	mkdir -p $(BUILD)
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl
+
+test: all $(SPIKE)
+	dv/run_tests.sh $(OBJ) $(BUILD)
+
+# sweep P=NAME V="values": build and run the top-level tests at each value
+sweep: $(SPIKE) sw
+	for value in $(V); do \
+	  $(MAKE) --no-print-directory $(OBJ)_$(P)_$$value/nfe_harness OBJ=$(OBJ)_$(P)_$$value PARAMS=-G$(P)=$$value || exit 1; \
+	  dv/run_tests.sh $(OBJ)_$(P)_$$value $(BUILD)_$(P)_$$value top || exit 1; \
+	done
+
+model:
+	dv/model/run.sh $(BUILD)/model
+
+clean:
+	rm -rf obj obj_* build build_* $(SW_ELFS)
+
+# synthesis and layout with OpenROAD-flow-scripts, outside CI
+ORFS_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD)/orfs) FLOW_VARIANT=$(or $(VARIANT),base)
+
+synth:
+	TMPDIR=/tmp $(ORFS_MAKE) synth
+
+pnr:
+	TMPDIR=/tmp $(ORFS_MAKE)

@@ -1,0 +1,267 @@
+Natchez-FE architecture
+=======================
+
+Natchez-FE is a decoupled front end. A two-stage branch prediction unit writes
+one fetch block per cycle into the fetch target queue (FTQ). The fetch side
+reads the FTQ in order, translates each block in the ITLB, reads it from the
+I-cache and passes it through predecode and a 6-wide decoder into the micro-op
+queue, which hands up to six micro-ops per cycle to rename. A micro-op cache
+(UOC) will supply resident blocks beside the decoder. The back end returns
+redirects and commits, and predictors are trained from the FTQ in commit order.
+The block runs on one clock of 400 MHz with one synchronous reset.
+
+.. code-block:: text
+
+               redirect, commit                       satp, priv, PMP, enable
+                     |                                         |
+      +--------------v--------------+                 +--------v--------+    L2 TLB
+      | nfe_ctrl  arbitration,      |                 | nfe_itlb        |<==> req/resp
+      |           training, events  |                 +--------^--------+
+      +---^-----------+-------------+                          | translate
+          |           | repair, train                          |
+      +---+-----------v-----------+   blocks   +---------+  +--+--------------+  AXI4
+      | nfe_bpu  s0 nfe_ubtb      |==========> | nfe_ftq |=>| nfe_icache      |<=====> L2
+      |          s1 nfe_btb,      |            +----+----+  +--------+--------+
+      |             nfe_tage,     |                 |                | 16 parcels
+      |             nfe_ras_ind   |                 |       +--------v--------+
+      +---------------------------+                 |       | nfe_align       |--> correction
+                                                    |       +--------+--------+
+                                               +----v----+  +--------v--------+
+                                               | nfe_uoc |  | nfe_decode      |
+                                               +----+----+  +--------+--------+
+                                                    |                |
+                                               +----v----------------v--------+
+                                               | nfe_uopq  in order, 6/cycle  |==> rename
+                                               +------------------------------+
+
+Units talk through SystemVerilog interfaces declared in ``rtl/if`` beside
+``nfe_pkg``. The top, ``nfe_top``, has flat ports only.
+
+Build status
+------------
+
+================== ==============================================================
+unit               status
+================== ==============================================================
+nfe_bpu            s0 and s1 pipeline, micro-BTB, main BTB, bimodal base, return stack
+nfe_tage           bimodal base built, tagged tables and folded history not built
+nfe_ras_ind        return stack built, indirect table not built
+nfe_ftq            built
+nfe_ctrl           built, with commit-time training of BTB and bimodal base
+nfe_itlb           built, PMP check not built
+nfe_icache         built, parity not built
+nfe_align          built
+nfe_decode         built
+nfe_uoc            not built, its queue input is tied idle
+nfe_uopq           built
+================== ==============================================================
+
+Fetch blocks
+------------
+
+A fetch block starts at any parcel (2-byte) address and covers up to 16
+parcels. It ends at the last parcel of its first branch predicted taken, at the
+fall-through point recorded in its BTB entry, at 16 parcels, or at the end of
+its 4 KiB page, whichever comes first. A block never crosses a page, so one
+translation serves it. It may cross a 64-byte I-cache line.
+
+An instruction belongs to the block that holds its first parcel. A 32-bit
+instruction that starts on the last parcel of a block takes its second parcel
+from the next block, across a line or a page. A block can therefore hold no
+instruction start at all. Such a block still passes through every stage in
+order, and the micro-op queue is told that it is complete.
+
+A branch that the limit of its block would cut is never stored in a BTB slot.
+Training sets the entry's fall-through point at the branch's first parcel
+instead, so the branch starts the next block. A branch that straddles a page is
+never predicted taken and is resolved by the back end.
+
+Prediction
+----------
+
+Prediction takes two stages.
+
+=========== =================================================================================
+stage       work
+=========== =================================================================================
+s0          micro-BTB lookup of the registered block start, next start in the same cycle;
+            FTQ write; BTB and bimodal index computed and their arrays read
+s1          BTB tag compare, slot and counter select, return stack, final prediction;
+            FTQ rewrite; override of s0 when the final next start differs
+=========== =================================================================================
+
+The micro-BTB has 32 fully associative entries in flops and gives zero-bubble
+taken branches. It is written from every s1 override and never affects a final
+prediction. The main BTB has 1,024 sets of four ways. Each entry holds a
+20-bit tag, the fall-through point and two branch slots. Slot 0 holds a
+conditional branch and slot 1 a branch of any kind. The bimodal base has one
+table of 4,096 two-bit counters per slot. The return stack has 32 entries in a
+circular buffer and overwrites its oldest entry when it overflows. The exact
+prediction and training rules are given in the interface specification,
+because the reference model reproduces every prediction.
+
+Return-stack state advances only with final predictions. Each FTQ entry keeps
+a snapshot of the stack pointer and top entry from before its block, and every
+redirect restores the snapshot of the named entry and then applies the named
+instruction if it executed.
+
+The two single-cycle loops are the micro-BTB loop (tag match, target select,
+next-start select) and the s1 override (macro clock-to-output, tag compare,
+counter select, slot and target select, next-start select). Both are kept free
+of adders. Fall-through starts are computed in s0 from the registered start.
+
+Fetch target queue
+------------------
+
+The FTQ holds ``FTQ_DEPTH`` entries in flops, because it is written by s0 and
+s1 and read by fetch, prefetch, repair and training in one cycle. Each entry
+holds the block start, the final prediction, the return-stack snapshot, the
+lookup metadata that training needs and the outcome of the last redirect that
+named it.
+
+============ ====================================== =======================================
+pointer      advanced by                            rule
+============ ====================================== =======================================
+bpu          s0 writing an entry                    full when it would reach training
+prefetch     the I-cache prefetcher                 fetch <= prefetch <= bpu
+fetch        the fetch side taking a block          commit <= fetch <= bpu
+commit       commits and trap redirects             an entry is trained after commit passes it
+training     one committed entry per cycle          an entry is freed once training read it
+============ ====================================== =======================================
+
+The fetch side can take a block in the cycle s0 writes it, through a bypass.
+Only the first fetch stage uses the start alone. Every later stage reads the
+final end and target from the FTQ, so an override that changes a block already
+in fetch is applied in flight.
+
+Redirects
+---------
+
+The back end sends at most one redirect per cycle, and ``nfe_align`` raises a
+predecode correction. ``nfe_ctrl`` registers both and applies one per cycle,
+the back-end redirect first. A redirect at entry k and offset o sets the bpu
+pointer to k + 1, clamps fetch and prefetch to it, cuts entry k at o and
+records the outcome there, and restarts prediction at the target with the
+repaired return stack. A back-end redirect flushes the whole fetch pipeline and
+the micro-op queue. A predecode correction flushes only the fetch stages ahead
+of ``nfe_align``, because everything behind it is older. A debug halt stops
+prediction and fetch until the next redirect.
+
+Translation and the I-cache
+---------------------------
+
+``nfe_itlb`` has 32 fully associative entries for 4 KiB, 2 MiB and 1 GiB pages
+with ASID and global bit. The fetch port and the prefetch port are answered in
+the same cycle from flops. Only the fetch port sends misses to the L2 TLB, one
+at a time. A walk outstanding at an SFENCE.VMA is not installed.
+
+``nfe_icache`` is 32 KiB, 8-way, with 64 sets of 64-byte lines, virtually
+indexed by address bits 11 to 6 and physically tagged. Tags and valid bits are
+in flops, so FENCE.I clears every valid bit in one cycle. Data sits in one-port
+macros, one per way and 32-byte half. Eight fill buffers read lines as AXI4
+bursts of four 128-bit beats with the buffer index as ID. The fetch-directed
+prefetcher walks the prefetch pointer up to eight lines ahead of fetch. Every
+replaced or invalidated line is reported with its set and way, for the
+micro-op cache to keep inclusion.
+
+Decode path
+-----------
+
+``nfe_align`` finds instruction boundaries across the 16 parcels of a block,
+completes an instruction that straddles into the next block, and hands up to
+six instructions per cycle to the decoder. It computes every direct target with
+exact 41-bit Sklansky parallel-prefix adders, as in Section 3.2.2 of
+"Approximate CPU Design for IoT End-Devices with Learning Capabilities" with
+none of its approximation. It requests a predecode correction when a direct
+jump or call was not predicted taken, when the predicted taken slot holds no
+branch, when a direct target is wrong, and when a predicted taken block ends in
+the middle of an instruction.
+
+``nfe_decode`` decodes six instructions per cycle in two stages, expands RVC,
+fuses LUI or AUIPC with a following ADDI to the same register, and turns
+illegal encodings and fetch faults into fault micro-ops.
+
+Micro-op queue
+--------------
+
+``nfe_uopq`` holds 48 micro-ops in flops. It takes up to eight micro-ops per
+cycle from one of its two inputs, admits blocks strictly in FTQ order, and
+presents up to six per cycle packed from slot 0.
+
+Micro-op cache
+--------------
+
+The micro-op cache is not built yet. Its rules are fixed here so that the
+units already built keep them.
+
+- It holds aligned 32-byte windows in ``UOC_SETS`` sets of six ways with six
+  micro-ops per line, up to three lines per window, virtually tagged with ASID.
+- It is kept a subset of the I-cache. Every I-cache line that is replaced or
+  invalidated removes every window holding its bytes in the same cycle, and a
+  window whose last instruction crosses into the next line records both lines.
+- A window never holds an instruction that crosses a 4 KiB page.
+- A block hits only when every micro-op from its first instruction to its final
+  end is present, when the predicted taken slot matches a stored branch of the
+  same kind ending at the same parcel, and when the final end does not fall
+  inside a fused pair. Any other block goes through the decoder, where
+  ``nfe_align`` checks it.
+- After a decoded block whose last instruction straddles into the next block,
+  ``nfe_align`` reports where that instruction ends, and the next block is
+  looked up at that offset, so one page-crossing instruction does not keep the
+  code after it out of the cache.
+
+Commit and training
+-------------------
+
+The commit port carries up to six retired micro-ops per cycle with their FTQ
+index and a last-in-block flag. The training pointer takes one committed entry
+per cycle. ``nfe_ctrl`` computes the new BTB entry and counters from the
+entry's metadata, never from a new array read, and writes them exactly two
+cycles later. Unchanged entries are not written. The arrays are banked by
+block-start bits 2 to 1, and a write that meets a lookup of its bank wins while
+the lookup is launched again in the next cycle.
+
+Reset and errors
+----------------
+
+Reset clears all control state and every valid bit. Array contents are not
+reset. While reset is asserted and in the first cycle after it, no port accepts
+a transfer.
+
+====================================== =========================================================
+error                                  action
+====================================== =========================================================
+AXI SLVERR or DECERR                   nothing installed, access fault to a waiting demand fetch
+L2 TLB page or access fault            fault micro-op with the cause and address
+page permission                        fault micro-op
+illegal instruction                    fault micro-op with the instruction bits
+I-cache or UOC parity                  not built yet
+PMP                                    not built yet
+====================================== =========================================================
+
+Memories and timing
+-------------------
+
+Arrays above 4,096 bits sit behind ``nfe_ram_1rw``, which has a behavioral
+model for simulation and maps onto the ASAP7 one-port fakeram macros in
+synthesis when ``NFE_ASAP7_MACROS`` is defined. The macros have no write mask,
+so arrays are split by the fields that are written separately.
+
+=================== ====================== ==========================
+array               split                  macro
+=================== ====================== ==========================
+BTB                 4 ways x 4 banks       256 x 128
+I-cache data        8 ways x 2 halves      64 x 256
+bimodal             2 slots x 4 banks      flops (1,024 x 2 each)
+=================== ====================== ==========================
+
+===================================================== ===============================================
+path                                                  cycles after the registered redirect (cycle 0)
+===================================================== ===============================================
+s0 and FTQ write, fetch takes the block by bypass     1
+ITLB, tag compare, data read                          2
+way select                                            3
+align                                                 4
+decode                                                5 and 6
+queue head                                            7
+===================================================== ===============================================
