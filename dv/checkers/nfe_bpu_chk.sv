@@ -1,0 +1,96 @@
+module nfe_bpu_chk
+  import nfe_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_i,
+    input logic s0_valid,
+    input logic s1_valid,
+    input logic s0_wr,
+    input ftq_idx_t s0_idx,
+    input vaddr_t s0_start,
+    input snap_t s0_snap,
+    input logic full,
+    input logic s1_wr,
+    input ftq_idx_t s1_idx,
+    input pred_t s1_pred,
+    input meta_t s1_meta,
+    input logic s1_override,
+    input logic redirect_valid,
+    input logic ev_override
+);
+
+  // ftq handshake
+  a_no_write_when_full :
+  assert property (@(posedge clk_i) disable iff (rst_i) s0_wr |-> !full);
+
+  a_no_write_on_redirect :
+  assert property (@(posedge clk_i) disable iff (rst_i) s0_wr |-> !redirect_valid && !s1_override);
+
+  a_s1_follows_s0 :
+  assert property (@(posedge clk_i) disable iff (rst_i) s1_wr |-> !$past(
+      rst_i
+  ) && $past(
+      s0_wr
+  ) && (s1_idx == $past(
+      s0_idx
+  )));
+
+  a_s1_squashed_by_redirect :
+  assert property (@(posedge clk_i) disable iff (rst_i) $past(redirect_valid) |-> !s1_wr);
+
+  a_override_needs_s1 :
+  assert property (@(posedge clk_i) disable iff (rst_i) s1_override |-> s1_wr);
+
+  a_override_event :
+  assert property (@(posedge clk_i) disable iff (rst_i) ev_override == s1_override);
+
+  a_s1_has_successor :
+  assert property (@(posedge clk_i) disable iff (rst_i) s1_valid |-> s0_valid);
+
+  // final prediction shape
+  a_taken_needs_hit :
+  assert property (@(posedge clk_i) disable iff (rst_i) s1_wr && s1_pred.taken |-> s1_pred.btb_hit);
+
+  a_taken_slot_active :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      s1_wr && s1_pred.taken |-> s1_pred.slot[s1_pred.taken_slot].v
+          && (s1_pred.slot[s1_pred.taken_slot].end_off == s1_pred.end_off));
+
+  a_miss_meta_empty :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      s1_wr && !s1_pred.btb_hit |-> (s1_meta.entry == '0) && (s1_pred.slot == '0));
+
+  // known outputs out of reset
+  a_known_control :
+  assert property (@(posedge clk_i) disable iff (rst_i) !$isunknown(
+      {s0_wr, s1_wr, s1_override, ev_override}
+  ));
+
+  a_known_s0 :
+  assert property (@(posedge clk_i) disable iff (rst_i) s0_wr |-> !$isunknown({s0_start, s0_snap}));
+
+  a_known_s1 :
+  assert property (@(posedge clk_i) disable iff (rst_i) s1_wr |-> !$isunknown(
+      {s1_idx, s1_pred, s1_meta}
+  ));
+
+endmodule
+
+bind nfe_bpu nfe_bpu_chk u_chk (
+    .clk_i(clk_i),
+    .rst_i(rst_i),
+    .s0_valid(s0_valid_q),
+    .s1_valid(s1_valid_q),
+    .s0_wr(ftq.s0_wr),
+    .s0_idx(ftq.s0_idx),
+    .s0_start(ftq.s0_start),
+    .s0_snap(ftq.s0_snap),
+    .full(ftq.full),
+    .s1_wr(ftq.s1_wr),
+    .s1_idx(ftq.s1_idx),
+    .s1_pred(ftq.s1_pred),
+    .s1_meta(ftq.s1_meta),
+    .s1_override(ftq.s1_override),
+    .redirect_valid(redirect.valid),
+    .ev_override(ev_override_o)
+);
