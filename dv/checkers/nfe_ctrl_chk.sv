@@ -1,0 +1,120 @@
+module nfe_ctrl_chk
+  import nfe_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_i,
+    input logic backend_arrival,
+    input logic correction_arrival,
+    input logic redirect_valid,
+    input redirect_cause_e redirect_cause,
+    input logic redirect_flush_all,
+    input logic redirect_halted,
+    input logic tr_valid,
+    input logic tr_take,
+    input logic btb_we,
+    input logic [BTB_SLOTS-1:0] bim_we
+);
+
+
+`ifdef FORMAL
+  // the solver starts from an arbitrary state, so the first cycle is held in reset
+  // verilator lint_off PROCASSINIT
+  logic first_cycle = 1'b1;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk_i) first_cycle <= 1'b0;
+
+  assume property (@(posedge clk_i) !first_cycle || rst_i);
+
+  logic [TRAIN_LATENCY-1:0] take_history;
+  logic backend_prev;
+  logic arrival_prev;
+  logic halted_prev;
+  logic past_valid;
+  logic take_due;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      take_history <= '0;
+      backend_prev <= 1'b0;
+      arrival_prev <= 1'b0;
+      halted_prev  <= 1'b0;
+      past_valid   <= 1'b0;
+    end else begin
+      take_history <= {take_history[TRAIN_LATENCY-2:0], tr_take};
+      backend_prev <= backend_arrival;
+      arrival_prev <= backend_arrival || correction_arrival;
+      halted_prev  <= redirect_halted;
+      past_valid   <= 1'b1;
+    end
+  end
+
+  assign take_due = take_history[TRAIN_LATENCY-1];
+
+  // single-expression forms of the proof properties
+  assert property (@(posedge clk_i) rst_i || !tr_take || tr_valid);
+  assert property (@(posedge clk_i) rst_i || !tr_valid || tr_take);
+  assert property (@(posedge clk_i) rst_i || !btb_we || take_due);
+  assert property (@(posedge clk_i) rst_i || bim_we == '0 || take_due);
+  assert property (@(posedge clk_i) rst_i || !redirect_valid || arrival_prev);
+  assert property (@(posedge clk_i) rst_i || !past_valid || !backend_prev || (redirect_valid && redirect_cause != CAUSE_PREDECODE));
+  assert property (@(posedge clk_i) rst_i || !redirect_valid || redirect_flush_all == (redirect_cause != CAUSE_PREDECODE));
+  assert property (@(posedge clk_i) rst_i || !past_valid || !redirect_valid || redirect_cause != CAUSE_PREDECODE || !halted_prev);
+  assert property (@(posedge clk_i) rst_i || !past_valid || redirect_valid || redirect_halted == halted_prev);
+`else
+  // training steps
+  a_take_only_valid :
+  assert property (@(posedge clk_i) disable iff (rst_i) tr_take |-> tr_valid);
+  a_take_every_valid :
+  assert property (@(posedge clk_i) disable iff (rst_i) tr_valid |-> tr_take);
+  a_btb_write_latency :
+  assert property (@(posedge clk_i) disable iff (rst_i) btb_we |-> $past(tr_take, TRAIN_LATENCY));
+  a_bim_write_latency :
+  assert property (@(posedge clk_i) disable iff (rst_i) bim_we != '0 |-> $past(
+      tr_take, TRAIN_LATENCY
+  ));
+
+  // redirect arbitration
+  a_redirect_registered :
+  assert property (@(posedge clk_i) disable iff (rst_i) redirect_valid |-> $past(
+      backend_arrival || correction_arrival
+  ));
+  a_backend_wins :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      backend_arrival |=> redirect_valid && redirect_cause != CAUSE_PREDECODE);
+  a_flush_by_cause :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      redirect_valid |-> redirect_flush_all == (redirect_cause != CAUSE_PREDECODE));
+  a_no_correction_while_halted :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      redirect_valid && redirect_cause == CAUSE_PREDECODE |-> !$past(
+      redirect_halted
+  ));
+  a_halt_level :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      !redirect_valid |-> redirect_halted == $past(
+      redirect_halted
+  ));
+
+  c_correction :
+  cover property (@(posedge clk_i) disable iff (rst_i) redirect_valid && redirect_cause == CAUSE_PREDECODE);
+  c_btb_write :
+  cover property (@(posedge clk_i) disable iff (rst_i) btb_we);
+`endif
+
+endmodule
+
+bind nfe_ctrl nfe_ctrl_chk u_ctrl_chk (
+    .clk_i(clk_i),
+    .rst_i(rst_i),
+    .backend_arrival(backend),
+    .correction_arrival(correction_ok),
+    .redirect_valid(redirect.valid),
+    .redirect_cause(redirect.cause),
+    .redirect_flush_all(redirect.flush_all),
+    .redirect_halted(redirect.halted),
+    .tr_valid(ftq.tr_valid),
+    .tr_take(ftq.tr_take),
+    .btb_we(train.btb_we),
+    .bim_we(train.bim_we)
+);

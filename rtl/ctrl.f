@@ -1,0 +1,2 @@
+rtl/ctrl/nfe_ctrl_train.sv
+rtl/ctrl/nfe_ctrl.sv

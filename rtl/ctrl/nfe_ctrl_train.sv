@@ -1,0 +1,272 @@
+module nfe_ctrl_train
+  import nfe_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_i,
+    input logic take_i,
+    // training needs neither the snapshot nor the predicted targets
+    // verilator lint_off UNUSEDSIGNAL
+    input ftq_entry_t entry_i,
+    // verilator lint_on UNUSEDSIGNAL
+    nfe_train_if.ctrl train
+);
+
+  localparam logic [OFF_W:0] FT_FULL = (OFF_W + 1)'(BLOCK_PARCELS);
+  localparam logic [PAGE_OFF_W-2:0] PAGE_TAIL = (PAGE_OFF_W - 1)'(2048 - BLOCK_PARCELS);
+
+  typedef struct packed {
+    vaddr_t start;
+    logic btb_hit;
+    btb_slot_t [BTB_SLOTS-1:0] slot;
+    meta_t meta;
+    logic includes;
+    logic [OFF_W-1:0] offset;
+    br_kind_e kind;
+    logic taken;
+    vaddr_t br_target;
+    logic [OFF_W:0] last_parcel;
+    logic [BTB_SLOTS-1:0] executed;
+    logic [BTB_SLOTS-1:0] direction;
+    logic at_limit;
+    logic page_cross;
+  } outcome_t;
+
+  function automatic logic [1:0] ctr_step(logic [1:0] ctr, logic up);
+    if (up) return (ctr == 2'd3) ? ctr : ctr + 2'd1;
+    return (ctr == 2'd0) ? ctr : ctr - 2'd1;
+  endfunction
+
+  // place a slot among the valid ones by end offset and keep two at most
+  function automatic btb_entry_t insert_slot(btb_entry_t entry, btb_slot_t add);
+    btb_entry_t result;
+    btb_slot_t  keep0;
+    btb_slot_t  keep1;
+    btb_slot_t  old;
+    btb_slot_t  first;
+    btb_slot_t  second;
+
+    keep0 = entry.slot[0];
+    keep1 = entry.slot[1];
+    if (keep0.v && keep1.v) begin
+      if (keep1.end_off >= keep0.end_off) keep1 = '0;
+      else keep0 = '0;
+    end
+
+    old = keep0.v ? keep0 : keep1;
+    if (!old.v) begin
+      first  = add;
+      second = '0;
+    end else if (old.end_off < add.end_off) begin
+      first  = old;
+      second = add;
+    end else begin
+      first  = add;
+      second = old;
+    end
+
+    result = entry;
+    if (first.kind == BR_COND) begin
+      result.slot[0] = first;
+      result.slot[1] = second;
+    end else begin
+      result.slot[0] = '0;
+      result.slot[1] = first;
+    end
+    return result;
+  endfunction
+
+  outcome_t outcome;
+  outcome_t outcome_q;
+  logic outcome_v_q;
+
+  btb_entry_t base;
+  btb_entry_t update;
+  btb_slot_t added;
+  logic [BTB_SLOTS-1:0] match;
+  logic inserted;
+  logic cleared;
+  logic btb_write;
+  logic [1:0] way;
+  logic [BTB_SLOTS-1:0] bim_write;
+  logic [BTB_SLOTS-1:0][1:0] bim_next;
+
+  // stage 1: what the block executed
+  always_comb begin
+    logic [OFF_W:0] limit;
+
+    outcome.start = entry_i.start;
+    outcome.btb_hit = entry_i.pred.btb_hit;
+    outcome.slot = entry_i.pred.slot;
+    outcome.meta = entry_i.meta;
+    outcome.includes = entry_i.res.v && entry_i.res.inclusive;
+    outcome.offset = entry_i.res.offset;
+    outcome.kind = entry_i.res.kind;
+    outcome.taken = entry_i.res.taken;
+    outcome.br_target = entry_i.res.br_target;
+
+    if (!entry_i.res.v) begin
+      outcome.last_parcel = {1'b0, entry_i.pred.end_off};
+    end else if (entry_i.res.inclusive) begin
+      outcome.last_parcel = {1'b0, entry_i.res.offset} + (OFF_W + 1)'(!entry_i.res.rvc);
+    end else begin
+      outcome.last_parcel = {1'b0, entry_i.res.offset} - 1'b1;
+    end
+
+    // an exclusion at offset 0 executed nothing of the block
+    for (int slot = 0; slot < BTB_SLOTS; slot++) begin
+      outcome.executed[slot] = entry_i.pred.slot[slot].v
+          && !(entry_i.res.v && !entry_i.res.inclusive && entry_i.res.offset == '0)
+          && ({1'b0, entry_i.pred.slot[slot].end_off} <= outcome.last_parcel);
+      if (outcome.includes && entry_i.res.kind == BR_COND
+          && {1'b0, entry_i.pred.slot[slot].end_off} == outcome.last_parcel) begin
+        outcome.direction[slot] = entry_i.res.taken;
+      end else begin
+        outcome.direction[slot] = !entry_i.res.v && entry_i.pred.taken
+            && (entry_i.pred.taken_slot == 1'(slot));
+      end
+    end
+
+    limit = block_limit(entry_i.start);
+    outcome.at_limit = outcome.last_parcel >= limit;
+    outcome.page_cross = outcome.at_limit && (entry_i.start[PAGE_OFF_W-1:1] >= PAGE_TAIL);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) outcome_v_q <= 1'b0;
+    else outcome_v_q <= take_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_i) outcome_q <= outcome;
+  end
+
+  // stage 2: new entry
+  always_comb begin
+    base = outcome_q.meta.entry;
+    if (!outcome_q.btb_hit) begin
+      base.tag  = btb_tag(outcome_q.start);
+      base.ft   = FT_FULL;
+      base.slot = '0;
+    end
+
+    added.v = 1'b1;
+    added.kind = outcome_q.kind;
+    added.end_off = outcome_q.last_parcel[OFF_W-1:0];
+    added.target = outcome_q.br_target;
+
+    for (int slot = 0; slot < BTB_SLOTS; slot++) begin
+      match[slot] = base.slot[slot].v && ({1'b0, base.slot[slot].end_off} == outcome_q.last_parcel);
+    end
+
+    update   = base;
+    inserted = 1'b0;
+    cleared  = 1'b0;
+    if (outcome_q.includes) begin
+      if (outcome_q.kind == BR_NONE) begin
+        for (int slot = 0; slot < BTB_SLOTS; slot++) begin
+          if (match[slot]) begin
+            update.slot[slot] = '0;
+            cleared = 1'b1;
+          end
+        end
+      end else if (outcome_q.at_limit) begin
+        // a branch cut by the block limit starts the next block instead
+        if (!outcome_q.page_cross) begin
+          update.ft = {1'b0, outcome_q.offset};
+          for (int slot = 0; slot < BTB_SLOTS; slot++) begin
+            if (base.slot[slot].v && base.slot[slot].end_off >= outcome_q.offset)
+              update.slot[slot] = '0;
+          end
+        end
+      end else if (|match) begin
+        if (match[1]) begin
+          update.slot[1].kind   = outcome_q.kind;
+          update.slot[1].target = outcome_q.br_target;
+        end
+        if (match[0]) begin
+          if (outcome_q.kind == BR_COND) begin
+            update.slot[0].target = outcome_q.br_target;
+          end else begin
+            update.slot[0] = '0;
+            inserted = 1'b1;
+          end
+        end
+      end else if (outcome_q.taken) begin
+        inserted = 1'b1;
+        if (base.ft <= outcome_q.last_parcel) update.ft = FT_FULL;
+      end
+
+      if (inserted) update = insert_slot(update, added);
+    end
+
+    btb_write = outcome_q.includes && (outcome_q.kind != BR_NONE || cleared)
+        && (outcome_q.btb_hit ? (update != outcome_q.meta.entry) : inserted);
+
+    // way on a miss: lowest invalid, else by address
+    way = outcome_q.start[12:11];
+    if (outcome_q.btb_hit) begin
+      way = outcome_q.meta.hit_way;
+    end else begin
+      for (int candidate = BTB_WAYS - 1; candidate >= 0; candidate--) begin
+        if (!outcome_q.meta.set_valid[candidate]) way = 2'(candidate);
+      end
+    end
+  end
+
+  // counters of the cond slots of the new entry
+  always_comb begin
+    for (int slot = 0; slot < BTB_SLOTS; slot++) begin
+      logic [1:0] ctr;
+      logic same;
+      logic other;
+
+      same = outcome_q.slot[slot].v && outcome_q.slot[slot].kind == BR_COND
+          && outcome_q.slot[slot].end_off == update.slot[slot].end_off;
+      other = outcome_q.slot[1-slot].v && outcome_q.slot[1-slot].kind == BR_COND
+          && outcome_q.slot[1-slot].end_off == update.slot[slot].end_off;
+
+      if (same) begin
+        ctr = outcome_q.meta.bim_ctr[slot];
+        bim_next[slot] = outcome_q.executed[slot] ? ctr_step(ctr, outcome_q.direction[slot]) : ctr;
+        bim_write[slot] = bim_next[slot] != ctr;
+      end else if (other) begin
+        ctr = outcome_q.meta.bim_ctr[1-slot];
+        bim_next[slot] = outcome_q.executed[1-slot] ? ctr_step(ctr, outcome_q.direction[1-slot]) :
+            ctr;
+        bim_write[slot] = 1'b1;
+      end else begin
+        ctr = 2'd1;
+        if (outcome_q.includes && outcome_q.kind == BR_COND && outcome_q.taken
+            && {1'b0, update.slot[slot].end_off} == outcome_q.last_parcel) begin
+          ctr = 2'd2;
+        end
+        bim_next[slot]  = ctr;
+        bim_write[slot] = 1'b1;
+      end
+
+      if (!update.slot[slot].v || update.slot[slot].kind != BR_COND) bim_write[slot] = 1'b0;
+    end
+  end
+
+  // stage 3: array writes
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      train.btb_we <= 1'b0;
+      train.bim_we <= '0;
+    end else begin
+      train.btb_we <= outcome_v_q && btb_write;
+      train.bim_we <= outcome_v_q ? bim_write : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (outcome_v_q) begin
+      train.btb_set   <= btb_set(outcome_q.start);
+      train.btb_way   <= way;
+      train.btb_entry <= update;
+      train.bim_idx   <= bim_index(outcome_q.start);
+      train.bim_ctr   <= bim_next;
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/ftq/nfe_ftq.sv

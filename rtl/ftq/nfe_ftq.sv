@@ -1,0 +1,254 @@
+module nfe_ftq
+  import nfe_pkg::*;
+#(
+    // the build size overrides the package default of the same name
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned FTQ_DEPTH = nfe_pkg::FTQ_DEPTH
+    // verilator lint_on VARHIDDEN
+) (
+    input logic clk_i,
+    input logic rst_i,
+    nfe_redirect_if.unit redirect,
+    nfe_bpu_ftq_if.ftq bpu,
+    nfe_ftq_fetch_if.ftq fetch,
+    nfe_ftq_rd_if.ftq rd_icache,
+    nfe_ftq_rd_if.ftq rd_align,
+    nfe_ftq_ctrl_if.ftq ctrl,
+    output logic ev_full_o
+);
+
+  localparam ftq_idx_t LAST_IDX = ftq_idx_t'(FTQ_DEPTH - 1);
+
+  // ring position with a lap bit for ordering compares
+  typedef struct packed {
+    logic lap;
+    ftq_idx_t idx;
+  } ptr_t;
+
+  function automatic ptr_t ptr_inc(ptr_t ptr);
+    ptr_t next;
+    if (ptr.idx == LAST_IDX) begin
+      next.lap = ~ptr.lap;
+      next.idx = '0;
+    end else begin
+      next.lap = ptr.lap;
+      next.idx = ptr.idx + 1'b1;
+    end
+    return next;
+  endfunction
+
+  // a is strictly younger than b
+  function automatic logic ptr_after(ptr_t a, ptr_t b);
+    if (a.lap == b.lap) return a.idx > b.idx;
+    return a.idx <= b.idx;
+  endfunction
+
+  // place an index named by a port on the ring; every live entry lies at or after training
+  function automatic ptr_t ptr_of(ftq_idx_t idx, ptr_t base);
+    ptr_t ptr;
+    ptr.idx = idx;
+    ptr.lap = (idx >= base.idx) ? base.lap : ~base.lap;
+    return ptr;
+  endfunction
+
+  ptr_t bpu_q;
+  ptr_t prefetch_q;
+  ptr_t fetch_q;
+  ptr_t commit_q;
+  ptr_t train_q;
+  ptr_t bpu_d;
+  ptr_t prefetch_d;
+  ptr_t fetch_d;
+  ptr_t commit_d;
+  ptr_t train_d;
+
+  vaddr_t [FTQ_DEPTH-1:0] start_q;
+  pred_t [FTQ_DEPTH-1:0] pred_q;
+  meta_t [FTQ_DEPTH-1:0] meta_q;
+  snap_t [FTQ_DEPTH-1:0] snap_q;
+  resolved_t [FTQ_DEPTH-1:0] res_q;
+
+  logic full;
+  logic s0_accept;
+  logic fetch_bypass;
+  logic prefetch_bypass;
+  logic fetch_adv;
+  logic prefetch_adv;
+  logic train_adv;
+  logic trap;
+
+  ptr_t redirect_ptr;
+  ptr_t restart_ptr;
+  logic [OFF_W-1:0] cut_end;
+  logic cut_taken;
+  resolved_t cut_res;
+
+  logic cm_any;
+  ftq_idx_t cm_youngest_idx;
+  logic cm_youngest_last;
+  ptr_t cm_ptr;
+  ptr_t commit_after_cm;
+
+  // occupancy
+  assign full = (bpu_q.idx == train_q.idx) && (bpu_q.lap != train_q.lap);
+  assign s0_accept = bpu.s0_wr && !full && !redirect.valid;
+
+  assign bpu.s0_idx = bpu_q.idx;
+  assign bpu.full = full;
+  assign ctrl.empty = (bpu_q == train_q);
+  assign ev_full_o = full && !redirect.halted;
+
+  // redirect target entry and truncation
+  assign redirect_ptr = ptr_of(redirect.ftq_idx, train_q);
+  assign restart_ptr = ptr_inc(redirect_ptr);
+  assign trap = redirect.valid && (redirect.cause inside {CAUSE_EXCEPTION, CAUSE_INTERRUPT, CAUSE_DEBUG_HALT});
+
+  always_comb begin
+    if (redirect.inclusive) begin
+      cut_end = (redirect.offset == OFF_W'(BLOCK_PARCELS - 1)) ? redirect.offset : redirect.offset + OFF_W'(!redirect.rvc);
+      cut_taken = (redirect.kind != BR_NONE) && redirect.taken;
+    end else begin
+      // an exclusion at offset 0 leaves nothing to deliver, and end 0 only keeps the field in range
+      cut_end   = (redirect.offset == '0) ? '0 : redirect.offset - 1'b1;
+      cut_taken = 1'b0;
+    end
+
+    cut_res.v = 1'b1;
+    cut_res.offset = redirect.offset;
+    cut_res.inclusive = redirect.inclusive;
+    cut_res.kind = redirect.kind;
+    cut_res.taken = redirect.taken;
+    cut_res.rvc = redirect.rvc;
+    cut_res.target = redirect.target;
+    cut_res.br_target = redirect.br_target;
+  end
+
+  // entry writes
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
+      if (s0_accept && bpu_q.idx == ftq_idx_t'(entry)) begin
+        start_q[entry] <= bpu.s0_start;
+        snap_q[entry]  <= bpu.s0_snap;
+      end
+
+      if (bpu.s1_wr && bpu.s1_idx == ftq_idx_t'(entry)) begin
+        meta_q[entry] <= bpu.s1_meta;
+      end
+
+      if (s0_accept && bpu_q.idx == ftq_idx_t'(entry)) begin
+        pred_q[entry] <= bpu.s0_pred;
+      end else if (bpu.s1_wr && bpu.s1_idx == ftq_idx_t'(entry)) begin
+        pred_q[entry] <= bpu.s1_pred;
+      end
+
+      // the cut overrides an s1 rewrite of the same entry
+      if (redirect.valid && redirect.ftq_idx == ftq_idx_t'(entry)) begin
+        pred_q[entry].end_off <= cut_end;
+        pred_q[entry].taken   <= cut_taken;
+        pred_q[entry].target  <= redirect.target;
+      end
+
+      if (redirect.valid && redirect.ftq_idx == ftq_idx_t'(entry)) begin
+        res_q[entry] <= cut_res;
+      end else if (s0_accept && bpu_q.idx == ftq_idx_t'(entry)) begin
+        res_q[entry] <= '0;
+      end
+    end
+  end
+
+  // fetch and prefetch ports
+  assign fetch_bypass = s0_accept && (fetch_q == bpu_q);
+  assign prefetch_bypass = s0_accept && (prefetch_q == bpu_q);
+
+  assign fetch.f_valid = !redirect.valid && ((fetch_q != bpu_q) || fetch_bypass);
+  assign fetch.f_idx = fetch_q.idx;
+  assign fetch.f_start = fetch_bypass ? bpu.s0_start : start_q[fetch_q.idx];
+
+  assign fetch.pf_valid = !redirect.valid && ((prefetch_q != bpu_q) || prefetch_bypass);
+  assign fetch.pf_idx = prefetch_q.idx;
+  assign fetch.pf_start = prefetch_bypass ? bpu.s0_start : start_q[prefetch_q.idx];
+  assign fetch.pf_pred = prefetch_bypass ? bpu.s0_pred : pred_q[prefetch_q.idx];
+
+  assign fetch_adv = fetch.f_take && fetch.f_valid;
+  assign prefetch_adv = (fetch.pf_take && fetch.pf_valid) || (fetch_adv && prefetch_q == fetch_q);
+
+  // read ports
+  assign rd_icache.start = start_q[rd_icache.idx];
+  assign rd_icache.pred = pred_q[rd_icache.idx];
+  assign rd_align.start = start_q[rd_align.idx];
+  assign rd_align.pred = pred_q[rd_align.idx];
+
+  assign bpu.repair_start = start_q[redirect.ftq_idx];
+  assign bpu.repair_pred = pred_q[redirect.ftq_idx];
+  assign bpu.repair_snap = snap_q[redirect.ftq_idx];
+
+  // training port
+  assign ctrl.tr_valid = (train_q != commit_q);
+  assign ctrl.tr_idx = train_q.idx;
+  assign ctrl.tr_entry.start = start_q[train_q.idx];
+  assign ctrl.tr_entry.pred = pred_q[train_q.idx];
+  assign ctrl.tr_entry.meta = meta_q[train_q.idx];
+  assign ctrl.tr_entry.snap = snap_q[train_q.idx];
+  assign ctrl.tr_entry.res = res_q[train_q.idx];
+
+  assign train_adv = ctrl.tr_take && ctrl.tr_valid;
+
+  // youngest commit slot decides how far commit moves
+  always_comb begin
+    cm_any = 1'b0;
+    cm_youngest_idx = '0;
+    cm_youngest_last = 1'b0;
+    for (int slot = 0; slot < COMMIT_W; slot++) begin
+      if (ctrl.cm_valid[slot]) begin
+        cm_any = 1'b1;
+        cm_youngest_idx = ctrl.cm_idx[slot];
+        cm_youngest_last = ctrl.cm_last[slot];
+      end
+    end
+  end
+
+  assign cm_ptr = cm_youngest_last ? ptr_inc(
+      ptr_of(cm_youngest_idx, train_q)
+  ) : ptr_of(
+      cm_youngest_idx, train_q
+  );
+  assign commit_after_cm = (cm_any && ptr_after(cm_ptr, commit_q)) ? cm_ptr : commit_q;
+
+  // next pointers, commits ahead of a redirect in the same cycle
+  always_comb begin
+    bpu_d = bpu_q;
+    fetch_d = fetch_q;
+    prefetch_d = prefetch_q;
+    commit_d = commit_after_cm;
+    train_d = train_q;
+
+    if (s0_accept) bpu_d = ptr_inc(bpu_q);
+    if (fetch_adv) fetch_d = ptr_inc(fetch_q);
+    if (prefetch_adv) prefetch_d = ptr_inc(prefetch_q);
+    if (train_adv) train_d = ptr_inc(train_q);
+
+    if (redirect.valid) begin
+      bpu_d = restart_ptr;
+      if (ptr_after(fetch_d, restart_ptr)) fetch_d = restart_ptr;
+      if (ptr_after(prefetch_d, restart_ptr)) prefetch_d = restart_ptr;
+      if (trap && ptr_after(restart_ptr, commit_after_cm)) commit_d = restart_ptr;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      bpu_q <= '0;
+      prefetch_q <= '0;
+      fetch_q <= '0;
+      commit_q <= '0;
+      train_q <= '0;
+    end else begin
+      bpu_q <= bpu_d;
+      prefetch_q <= prefetch_d;
+      fetch_q <= fetch_d;
+      commit_q <= commit_d;
+      train_q <= train_d;
+    end
+  end
+
+endmodule
