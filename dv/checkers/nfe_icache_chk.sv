@@ -1,0 +1,236 @@
+module nfe_icache_chk
+  import nfe_pkg::*;
+#(
+    parameter int unsigned LINE_W = PA_W - 6
+) (
+    input logic clk_i,
+    input logic rst_i,
+
+    input logic arvalid_i,
+    input logic arready_i,
+    input paddr_t araddr_i,
+    input logic [AXI_ID_W-1:0] arid_i,
+    input logic [7:0] arlen_i,
+    input logic [2:0] arsize_i,
+    input logic [1:0] arburst_i,
+    input logic [2:0] arprot_i,
+    input logic [3:0] arcache_i,
+    input logic rvalid_i,
+    input logic rready_i,
+    input logic [AXI_ID_W-1:0] rid_i,
+    input logic rlast_i,
+
+    input logic redirect_valid_i,
+    input logic blk_valid_i,
+    input logic blk_ready_i,
+    input ftq_idx_t blk_ftq_idx_i,
+    input vaddr_t blk_start_i,
+    input logic blk_fault_i,
+    input logic [CAUSE_W-1:0] blk_cause_i,
+    input logic [OFF_W-1:0] blk_fault_off_i,
+    input logic inval_valid_i,
+    input logic inval_all_i,
+    input logic [IC_SET_W-1:0] inval_set_i,
+    input logic [IC_WAY_W-1:0] inval_way_i,
+    input logic f_take_i,
+    input logic pf_take_i,
+    input logic ev_miss_i,
+
+    input logic [IC_FILL_BUFS-1:0][2:0] fill_state_i,
+    input logic [IC_FILL_BUFS-1:0][LINE_W-1:0] fill_line_i
+);
+
+  // fill buffer states as encoded in nfe_icache_fill
+  localparam logic [2:0] FILL_FREE = 3'd0;
+  localparam logic [2:0] FILL_ADDR = 3'd2;
+  localparam logic [2:0] FILL_READ = 3'd3;
+
+  // reads outstanding on the bus, tracked from the ports alone
+  logic rst_q;
+  logic [IC_FILL_BUFS-1:0] outstanding_q;
+  logic [IC_FILL_BUFS-1:0][LINE_W-1:0] line_q;
+  logic [IC_FILL_BUFS-1:0][1:0] beats_q;
+  logic ar_fire;
+  logic r_fire;
+  logic duplicate;
+  int unsigned reading;
+  int unsigned outstanding;
+
+  assign ar_fire = arvalid_i && arready_i;
+  assign r_fire  = rvalid_i && rready_i;
+
+  always_comb begin
+    duplicate = 1'b0;
+    reading = 0;
+    outstanding = 0;
+    for (int b = 0; b < IC_FILL_BUFS; b++) begin
+      if (outstanding_q[b] && line_q[b] == araddr_i[PA_W-1:6]) duplicate = 1'b1;
+      if (fill_state_i[b] == FILL_READ) reading++;
+      if (outstanding_q[b]) outstanding++;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rst_q <= rst_i;
+    if (rst_i) begin
+      outstanding_q <= '0;
+      beats_q <= '0;
+    end else begin
+      if (r_fire) begin
+        beats_q[rid_i] <= beats_q[rid_i] + 2'd1;
+        if (rlast_i) outstanding_q[rid_i] <= 1'b0;
+      end
+      if (ar_fire) begin
+        outstanding_q[arid_i] <= 1'b1;
+        line_q[arid_i] <= araddr_i[PA_W-1:6];
+        beats_q[arid_i] <= '0;
+      end
+    end
+  end
+
+  // read address channel
+  ar_stable :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    arvalid_i && !arready_i |=> arvalid_i && $stable(
+      araddr_i
+  ) && $stable(
+      arid_i
+  ) && $stable(
+      arprot_i
+  ));
+
+  ar_fields :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    arvalid_i |-> arlen_i == 8'd3 && arsize_i == 3'd4 && arburst_i == 2'b01 &&
+        arcache_i == 4'b1111 && arprot_i[2:1] == 2'b11 && araddr_i[5:0] == '0);
+
+  ar_id_free :
+  assert property (@(posedge clk_i) disable iff (rst_i) ar_fire |-> !outstanding_q[arid_i]);
+
+  ar_line_unique :
+  assert property (@(posedge clk_i) disable iff (rst_i) ar_fire |-> !duplicate);
+
+  ar_buffer_addr :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    arvalid_i |-> fill_state_i[arid_i] == FILL_ADDR);
+
+  // read data channel
+  r_known_id :
+  assert property (@(posedge clk_i) disable iff (rst_i) r_fire |-> outstanding_q[rid_i]);
+
+  r_last_beat :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    r_fire |-> rlast_i == (beats_q[rid_i] == 2'd3));
+
+  r_ready_after_reset :
+  assert property (@(posedge clk_i) !rst_i && !rst_q |-> rready_i);
+
+  quiet_in_reset :
+  assert property (@(posedge clk_i) rst_i || rst_q |-> !arvalid_i && !rready_i);
+
+  // fill buffer accounting
+  fill_reading :
+  assert property (@(posedge clk_i) disable iff (rst_i) reading == outstanding);
+
+  fill_outstanding_busy :
+  assert property (@(posedge clk_i) disable iff (rst_i) (outstanding_q & ~fill_busy()) == '0);
+
+  function automatic logic [IC_FILL_BUFS-1:0] fill_busy();
+    logic [IC_FILL_BUFS-1:0] busy;
+    for (int b = 0; b < IC_FILL_BUFS; b++) busy[b] = fill_state_i[b] == FILL_READ;
+    return busy;
+  endfunction
+
+  fill_line_matches :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    ar_fire |-> fill_line_i[arid_i] == araddr_i[PA_W-1:6]);
+
+  fill_lines_unique :
+  assert property (@(posedge clk_i) disable iff (rst_i) !busy_duplicate());
+
+  function automatic logic busy_duplicate();
+    for (int a = 0; a < IC_FILL_BUFS; a++) begin
+      for (int b = a + 1; b < IC_FILL_BUFS; b++) begin
+        if (fill_state_i[a] != FILL_FREE && fill_state_i[b] != FILL_FREE &&
+            fill_line_i[a] == fill_line_i[b]) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // block handed to align is held under backpressure
+  blk_hold :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    blk_valid_i && !blk_ready_i |=> redirect_valid_i ||
+        (blk_valid_i && $stable(
+      blk_ftq_idx_i
+  ) && $stable(
+      blk_start_i
+  ) && $stable(
+      blk_fault_i
+  )));
+
+  blk_fault_cause :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    blk_valid_i && blk_fault_i |->
+        blk_cause_i == EXC_INSTR_ACCESS_FAULT || blk_cause_i == EXC_INSTR_PAGE_FAULT);
+
+  // no unknown outputs out of reset
+  known_control :
+  assert property (@(posedge clk_i) disable iff (rst_i) !$isunknown(
+      {arvalid_i, rready_i, blk_valid_i, inval_valid_i, f_take_i, pf_take_i, ev_miss_i}
+  ));
+
+  known_ar :
+  assert property (@(posedge clk_i) disable iff (rst_i) arvalid_i |-> !$isunknown(
+      {araddr_i, arid_i, arprot_i}
+  ));
+
+  known_blk :
+  assert property (@(posedge clk_i) disable iff (rst_i) blk_valid_i |-> !$isunknown(
+      {blk_ftq_idx_i, blk_start_i, blk_fault_i, blk_cause_i, blk_fault_off_i}
+  ));
+
+  known_inval :
+  assert property (@(posedge clk_i) disable iff (rst_i) inval_valid_i |-> !$isunknown(
+      {inval_all_i, inval_set_i, inval_way_i}
+  ));
+
+endmodule
+
+bind nfe_icache nfe_icache_chk u_icache_chk (
+    .clk_i(clk_i),
+    .rst_i(rst_i),
+    .arvalid_i(axi.arvalid),
+    .arready_i(axi.arready),
+    .araddr_i(axi.araddr),
+    .arid_i(axi.arid),
+    .arlen_i(axi.arlen),
+    .arsize_i(axi.arsize),
+    .arburst_i(axi.arburst),
+    .arprot_i(axi.arprot),
+    .arcache_i(axi.arcache),
+    .rvalid_i(axi.rvalid),
+    .rready_i(axi.rready),
+    .rid_i(axi.rid),
+    .rlast_i(axi.rlast),
+    .redirect_valid_i(redirect.valid),
+    .blk_valid_i(blk.valid),
+    .blk_ready_i(blk.ready),
+    .blk_ftq_idx_i(blk.ftq_idx),
+    .blk_start_i(blk.start),
+    .blk_fault_i(blk.fault),
+    .blk_cause_i(blk.cause),
+    .blk_fault_off_i(blk.fault_off),
+    .inval_valid_i(inval.valid),
+    .inval_all_i(inval.all),
+    .inval_set_i(inval.set),
+    .inval_way_i(inval.way),
+    .f_take_i(ftq.f_take),
+    .pf_take_i(ftq.pf_take),
+    .ev_miss_i(ev_miss_o),
+    .fill_state_i(u_fill.state_q),
+    .fill_line_i(u_fill.line_q)
+);

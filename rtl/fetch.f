@@ -1,0 +1,4 @@
+rtl/fetch/nfe_itlb.sv
+rtl/fetch/nfe_icache_fill.sv
+rtl/fetch/nfe_icache_prefetch.sv
+rtl/fetch/nfe_icache.sv

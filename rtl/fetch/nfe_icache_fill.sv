@@ -1,0 +1,199 @@
+module nfe_icache_fill
+  import nfe_pkg::*;
+#(
+    parameter int unsigned LINE_W = PA_W - 6
+) (
+    input logic clk_i,
+    input logic rst_i,
+    input logic fence_i,
+    input logic user_i,
+
+    // allocation, demand first
+    input logic demand_alloc_i,
+    input logic [LINE_W-1:0] demand_line_i,
+    input logic prefetch_alloc_i,
+    input logic [LINE_W-1:0] prefetch_line_i,
+    output logic free_any_o,
+    output logic [AXI_ID_W-1:0] free_id_o,
+
+    // buffer contents for miss matching
+    output logic [IC_FILL_BUFS-1:0] busy_o,
+    output logic [IC_FILL_BUFS-1:0][LINE_W-1:0] line_o,
+
+    // completed line, consumed in the cycle it is offered
+    output logic install_valid_o,
+    output logic [LINE_W-1:0] install_line_o,
+    output logic [IC_LINE_BYTES*8-1:0] install_data_o,
+
+    // a buffer becomes free
+    output logic [IC_FILL_BUFS-1:0] release_o,
+    output logic [IC_FILL_BUFS-1:0] release_error_o,
+
+    nfe_axi_rd_if.master axi
+);
+
+  typedef enum logic [2:0] {
+    FILL_FREE,
+    FILL_ALLOC,
+    FILL_ADDR,
+    FILL_READ,
+    FILL_FULL
+  } fill_e;
+
+  localparam int unsigned BEAT_W = $clog2(AXI_BEATS);
+
+  fill_e [IC_FILL_BUFS-1:0] state_q;
+  logic [IC_FILL_BUFS-1:0][LINE_W-1:0] line_q;
+  logic [IC_FILL_BUFS-1:0] privileged_q;
+  logic [IC_FILL_BUFS-1:0] error_q;
+  logic [IC_FILL_BUFS-1:0] discard_q;
+  logic [IC_FILL_BUFS-1:0][BEAT_W-1:0] beat_q;
+  logic [IC_FILL_BUFS-1:0][AXI_BEATS-1:0][AXI_DATA_W-1:0] data_q;
+
+  logic ar_valid_q;
+  logic [AXI_ID_W-1:0] ar_id_q;
+  logic rready_q;
+
+  // lowest free, lowest waiting for AR, lowest complete
+  logic [IC_FILL_BUFS-1:0] free;
+  logic [IC_FILL_BUFS-1:0] waiting;
+  logic [IC_FILL_BUFS-1:0] complete;
+  logic waiting_any;
+  logic complete_any;
+  logic [AXI_ID_W-1:0] waiting_id;
+  logic [AXI_ID_W-1:0] complete_id;
+
+  always_comb begin
+    for (int b = 0; b < IC_FILL_BUFS; b++) begin
+      free[b] = state_q[b] == FILL_FREE;
+      waiting[b] = state_q[b] == FILL_ALLOC;
+      complete[b] = (state_q[b] == FILL_FULL) && !discard_q[b];
+      busy_o[b] = !free[b];
+    end
+    free_any_o = |free;
+    waiting_any = |waiting;
+    complete_any = |complete;
+    free_id_o = '0;
+    waiting_id = '0;
+    complete_id = '0;
+    for (int b = IC_FILL_BUFS - 1; b >= 0; b--) begin
+      if (free[b]) free_id_o = AXI_ID_W'(b);
+      if (waiting[b]) waiting_id = AXI_ID_W'(b);
+      if (complete[b]) complete_id = AXI_ID_W'(b);
+    end
+  end
+
+  assign line_o = line_q;
+
+  // install port
+  assign install_valid_o = complete_any;
+  assign install_line_o = line_q[complete_id];
+  assign install_data_o = data_q[complete_id];
+
+  // read address channel
+  logic ar_fire;
+  logic ar_load;
+
+  assign ar_fire = ar_valid_q && axi.arready;
+  assign ar_load = (!ar_valid_q || axi.arready) && waiting_any;
+
+  assign axi.arvalid = ar_valid_q && !rst_i;
+  assign axi.arid = ar_id_q;
+  assign axi.araddr = {line_q[ar_id_q], 6'b0};
+  assign axi.arlen = 8'(AXI_BEATS - 1);
+  assign axi.arsize = 3'($clog2(AXI_DATA_W / 8));
+  assign axi.arburst = 2'b01;
+  assign axi.arprot = {1'b1, 1'b1, privileged_q[ar_id_q]};
+  assign axi.arcache = 4'b1111;
+
+  // read data channel, low during reset and the first cycle after it
+  logic r_fire;
+
+  assign axi.rready = rready_q && !rst_i;
+  assign r_fire = axi.rvalid && axi.rready && (state_q[axi.rid] == FILL_READ);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      rready_q <= 1'b0;
+      ar_valid_q <= 1'b0;
+      ar_id_q <= '0;
+    end else begin
+      rready_q <= 1'b1;
+      if (ar_load) begin
+        ar_valid_q <= 1'b1;
+        ar_id_q <= waiting_id;
+      end else if (ar_fire) begin
+        ar_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // buffer states
+  logic alloc;
+  logic [LINE_W-1:0] alloc_line;
+
+  assign alloc = (demand_alloc_i || prefetch_alloc_i) && free_any_o;
+  assign alloc_line = demand_alloc_i ? demand_line_i : prefetch_line_i;
+
+  always_comb begin
+    release_o = '0;
+    release_error_o = '0;
+    for (int b = 0; b < IC_FILL_BUFS; b++) begin
+      if (r_fire && axi.rlast && (axi.rid == AXI_ID_W'(b))) begin
+        if (error_q[b] || axi.rresp[1] || discard_q[b] || fence_i) begin
+          release_o[b] = 1'b1;
+          release_error_o[b] = (error_q[b] || axi.rresp[1]) && !discard_q[b] && !fence_i;
+        end
+      end
+      if (state_q[b] == FILL_FULL && (discard_q[b] || (complete_id == AXI_ID_W'(b)))) begin
+        release_o[b] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      for (int b = 0; b < IC_FILL_BUFS; b++) begin
+        state_q[b] <= FILL_FREE;
+        line_q[b] <= '0;
+        privileged_q[b] <= 1'b0;
+        error_q[b] <= 1'b0;
+        discard_q[b] <= 1'b0;
+        beat_q[b] <= '0;
+      end
+    end else begin
+      for (int b = 0; b < IC_FILL_BUFS; b++) begin
+        if (release_o[b]) state_q[b] <= FILL_FREE;
+
+        // a read issued before a fence.i is never installed
+        if (fence_i && (state_q[b] == FILL_READ || state_q[b] == FILL_FULL)) begin
+          discard_q[b] <= 1'b1;
+        end
+
+        if (r_fire && (axi.rid == AXI_ID_W'(b))) begin
+          beat_q[b] <= beat_q[b] + BEAT_W'(1);
+          if (axi.rresp[1]) error_q[b] <= 1'b1;
+          if (axi.rlast && !release_o[b]) state_q[b] <= FILL_FULL;
+        end
+      end
+
+      if (ar_load) state_q[waiting_id] <= FILL_ADDR;
+      if (ar_fire) state_q[ar_id_q] <= FILL_READ;
+
+      if (alloc) begin
+        state_q[free_id_o] <= FILL_ALLOC;
+        line_q[free_id_o] <= alloc_line;
+        privileged_q[free_id_o] <= !user_i;
+        error_q[free_id_o] <= 1'b0;
+        discard_q[free_id_o] <= 1'b0;
+        beat_q[free_id_o] <= '0;
+      end
+    end
+  end
+
+  // line data, not reset
+  always_ff @(posedge clk_i) begin
+    if (r_fire) data_q[axi.rid][beat_q[axi.rid]] <= axi.rdata;
+  end
+
+endmodule

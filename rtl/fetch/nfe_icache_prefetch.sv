@@ -1,0 +1,170 @@
+module nfe_icache_prefetch
+  import nfe_pkg::*;
+#(
+    parameter int unsigned LINE_W = PA_W - 6
+) (
+    input logic clk_i,
+    input logic rst_i,
+    input logic flush_i,
+    input logic stop_i,
+
+    // prefetch pointer of the ftq
+    input logic pf_valid_i,
+    input vaddr_t pf_start_i,
+    input logic [OFF_W-1:0] pf_end_i,
+    output logic pf_take_o,
+
+    // demand fetch taking a block
+    input logic fetch_take_i,
+
+    nfe_itlb_if.fetch itlb,
+
+    // tag probe of the two lines of the oldest block
+    output logic [1:0][LINE_W-1:0] probe_line_o,
+    input logic [1:0] probe_present_i,
+
+    // fill buffers
+    input logic [IC_FILL_BUFS-1:0] fill_busy_i,
+    input logic [IC_FILL_BUFS-1:0][LINE_W-1:0] fill_line_i,
+    input logic fill_free_any_i,
+    input logic demand_alloc_i,
+    input logic [LINE_W-1:0] demand_line_i,
+    output logic alloc_o,
+    output logic [LINE_W-1:0] alloc_line_o
+);
+
+  localparam int unsigned PROBE_DEPTH = 2;
+  localparam int unsigned AHEAD_W = $clog2(IC_PREFETCH_LINES + 1);
+
+  // translated blocks waiting for their probe
+  logic [PROBE_DEPTH-1:0] probe_valid_q;
+  logic [PROBE_DEPTH-1:0][LINE_W-1:0] probe_line_q;
+  logic [PROBE_DEPTH-1:0] probe_cross_q;
+
+  // blocks walked ahead of fetch, one bit per block set when it spans two lines
+  logic [IC_PREFETCH_LINES-1:0] ahead_cross_q;
+  logic [AHEAD_W-1:0] ahead_blocks_q;
+  logic [AHEAD_W:0] ahead_lines_q;
+
+  // new block
+  logic pf_cross;
+  logic [AHEAD_W:0] pf_lines;
+  logic room;
+  logic push;
+
+  assign pf_cross = pf_start_i[5] && (pf_start_i[11:6] != '1) &&
+      (({1'b0, pf_start_i[5:1]} + 6'(pf_end_i)) >= 6'd32);
+  assign pf_lines = pf_cross ? (AHEAD_W + 1)'(2) : (AHEAD_W + 1)'(1);
+  assign room = (ahead_lines_q + pf_lines) <= (AHEAD_W + 1)'(IC_PREFETCH_LINES);
+
+  assign pf_take_o = pf_valid_i && !probe_valid_q[PROBE_DEPTH-1] && room && !stop_i &&
+      !flush_i && !rst_i;
+
+  // a block the itlb cannot translate now is taken and not prefetched
+  assign itlb.req = pf_take_o;
+  assign itlb.vaddr = pf_start_i;
+  assign push = pf_take_o && itlb.hit && !itlb.fault;
+
+  // probe of the oldest block
+  logic [1:0] need;
+  logic [1:0] covered;
+  logic [1:0] missing;
+  logic probe_done;
+
+  assign probe_line_o[0] = probe_line_q[0];
+  assign probe_line_o[1] = probe_line_q[0] + LINE_W'(1);
+
+  always_comb begin
+    need[0] = probe_valid_q[0];
+    need[1] = probe_valid_q[0] && probe_cross_q[0];
+    for (int k = 0; k < 2; k++) begin
+      covered[k] = probe_present_i[k] || (demand_alloc_i && demand_line_i == probe_line_o[k]);
+      for (int b = 0; b < IC_FILL_BUFS; b++) begin
+        if (fill_busy_i[b] && fill_line_i[b] == probe_line_o[k]) covered[k] = 1'b1;
+      end
+      missing[k] = need[k] && !covered[k];
+    end
+  end
+
+  // one fill per cycle, demand misses first
+  assign alloc_o = (|missing) && fill_free_any_i && !demand_alloc_i && !flush_i;
+  assign alloc_line_o = missing[0] ? probe_line_o[0] : probe_line_o[1];
+  assign probe_done = probe_valid_q[0] && (!(|missing) || (alloc_o && !(&missing)));
+
+  logic [PROBE_DEPTH-1:0] probe_valid_next;
+  logic [PROBE_DEPTH-1:0][LINE_W-1:0] probe_line_next;
+  logic [PROBE_DEPTH-1:0] probe_cross_next;
+
+  always_comb begin
+    probe_valid_next = probe_valid_q;
+    probe_line_next  = probe_line_q;
+    probe_cross_next = probe_cross_q;
+    if (probe_done) begin
+      probe_valid_next = {1'b0, probe_valid_q[PROBE_DEPTH-1:1]};
+      probe_line_next  = {LINE_W'(0), probe_line_q[PROBE_DEPTH-1:1]};
+      probe_cross_next = {1'b0, probe_cross_q[PROBE_DEPTH-1:1]};
+    end
+    if (push) begin
+      if (probe_valid_next[0]) begin
+        probe_valid_next[1] = 1'b1;
+        probe_line_next[1]  = {itlb.ppn, pf_start_i[11:6]};
+        probe_cross_next[1] = pf_cross;
+      end else begin
+        probe_valid_next[0] = 1'b1;
+        probe_line_next[0]  = {itlb.ppn, pf_start_i[11:6]};
+        probe_cross_next[0] = pf_cross;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush_i) begin
+      probe_valid_q <= '0;
+      probe_line_q  <= '0;
+      probe_cross_q <= '0;
+    end else begin
+      probe_valid_q <= probe_valid_next;
+      probe_line_q  <= probe_line_next;
+      probe_cross_q <= probe_cross_next;
+    end
+  end
+
+  // distance ahead of fetch
+  logic ahead_pop;
+  logic ahead_push;
+  logic [AHEAD_W:0] pop_lines;
+
+  assign ahead_pop  = fetch_take_i && (ahead_blocks_q != '0);
+  assign ahead_push = pf_take_o && !(fetch_take_i && (ahead_blocks_q == '0));
+  assign pop_lines  = ahead_cross_q[0] ? (AHEAD_W + 1)'(2) : (AHEAD_W + 1)'(1);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush_i) begin
+      ahead_cross_q  <= '0;
+      ahead_blocks_q <= '0;
+      ahead_lines_q  <= '0;
+    end else begin
+      logic [IC_PREFETCH_LINES-1:0] cross_next;
+      logic [AHEAD_W-1:0] blocks_next;
+      cross_next  = ahead_cross_q;
+      blocks_next = ahead_blocks_q;
+      if (ahead_pop) begin
+        cross_next  = {1'b0, cross_next[IC_PREFETCH_LINES-1:1]};
+        blocks_next = blocks_next - AHEAD_W'(1);
+      end
+      if (ahead_push) begin
+        cross_next[blocks_next[AHEAD_W-2:0]] = pf_cross;
+        blocks_next = blocks_next + AHEAD_W'(1);
+      end
+      ahead_cross_q  <= cross_next;
+      ahead_blocks_q <= blocks_next;
+      ahead_lines_q  <= ahead_lines_q + (ahead_push ? pf_lines : '0) - (ahead_pop ? pop_lines : '0);
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused;
+  assign unused = ^{itlb.cause, pf_start_i[VA_W-1:12], pf_start_i[0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
