@@ -1,0 +1,129 @@
+module nfe_align_chk
+  import nfe_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_i,
+    input logic flush_i,
+    input logic valid_i,
+    input logic ready_i,
+    input logic [DECODE_W-1:0] inst_v_i,
+    input inst_t [DECODE_W-1:0] inst_i,
+    input ftq_idx_t ftq_idx_i,
+    input logic block_end_i,
+    input logic blk_valid_i,
+    input logic blk_ready_i,
+    input logic correction_valid_i
+);
+
+  localparam int unsigned SPAN_W = OFF_W + 2;
+
+  logic [DECODE_W-1:0] lane_ok;
+  logic [DECODE_W-1:0] order_ok;
+  logic [DECODE_W-1:0] top_lane;
+  logic run_valid_q;
+  logic run_last_q;
+  ftq_idx_t run_idx_q;
+  logic [SPAN_W-1:0] run_next_q;
+  logic run_valid;
+  logic run_last;
+  ftq_idx_t run_idx;
+  logic [SPAN_W-1:0] run_next;
+
+  // lane rules
+  always_comb begin
+    for (int lane = 0; lane < DECODE_W; lane++) begin
+      top_lane[lane] = inst_v_i[lane] && ((lane == DECODE_W - 1) || !inst_v_i[lane+1]);
+      lane_ok[lane]  = 1'b1;
+      if (lane > 0 && inst_v_i[lane] && !inst_v_i[lane-1]) lane_ok[lane] = 1'b0;
+      if (inst_v_i[lane]) begin
+        if (inst_i[lane].ftq_idx != ftq_idx_i) lane_ok[lane] = 1'b0;
+        if (inst_i[lane].last && !(top_lane[lane] && block_end_i)) lane_ok[lane] = 1'b0;
+        if (top_lane[lane] && block_end_i && !inst_i[lane].last) lane_ok[lane] = 1'b0;
+        if (!inst_i[lane].last && (inst_i[lane].pred_taken || (inst_i[lane].pred_target != '0)))
+          lane_ok[lane] = 1'b0;
+      end
+    end
+  end
+
+  // offsets run on without a gap inside a block
+  always_comb begin
+    run_valid = run_valid_q;
+    run_last  = run_last_q;
+    run_idx   = run_idx_q;
+    run_next  = run_next_q;
+    for (int lane = 0; lane < DECODE_W; lane++) begin
+      order_ok[lane] = 1'b1;
+      if (inst_v_i[lane]) begin
+        if (run_valid && !run_last) begin
+          order_ok[lane] = (inst_i[lane].ftq_idx == run_idx) &&
+              (SPAN_W'(inst_i[lane].offset) == run_next);
+        end else begin
+          order_ok[lane] = (inst_i[lane].offset <= OFF_W'(1));
+        end
+        run_valid = 1'b1;
+        run_last  = inst_i[lane].last;
+        run_idx   = inst_i[lane].ftq_idx;
+        run_next  = SPAN_W'(inst_i[lane].offset) + (inst_i[lane].rvc ? SPAN_W'(1) : SPAN_W'(2));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush_i) begin
+      run_valid_q <= 1'b0;
+      run_last_q  <= 1'b0;
+      run_idx_q   <= '0;
+      run_next_q  <= '0;
+    end else if (valid_i && ready_i) begin
+      run_valid_q <= run_valid;
+      run_last_q  <= run_last;
+      run_idx_q   <= run_idx;
+      run_next_q  <= run_next;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (rst_i) valid_i |-> &lane_ok)
+  else $error("align lane rule broken, lanes %b ok %b", inst_v_i, lane_ok);
+  assert property (@(posedge clk_i) disable iff (rst_i) valid_i |-> &order_ok)
+  else $error("align offsets not contiguous, lanes %b ok %b", inst_v_i, order_ok);
+  assert property (@(posedge clk_i) disable iff (rst_i) valid_i |-> (inst_v_i != '0) || block_end_i);
+
+  // a group is held until decode takes it
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      valid_i && !ready_i && !flush_i |=> valid_i && $stable(
+      inst_v_i
+  ) && $stable(
+      inst_i
+  ) && $stable(
+      ftq_idx_i
+  ) && $stable(
+      block_end_i
+  ));
+
+  for (genvar lane = 0; lane < DECODE_W; lane++) begin : g_known
+    assert property (@(posedge clk_i) disable iff (rst_i) valid_i && inst_v_i[lane] |-> !$isunknown(
+        inst_i[lane]
+    ));
+  end
+
+  assert property (@(posedge clk_i) disable iff (rst_i) !$isunknown(
+      {valid_i, blk_ready_i, correction_valid_i}
+  ));
+  assert property (@(posedge clk_i) disable iff (rst_i) blk_valid_i |-> !$isunknown(blk_ready_i));
+
+endmodule
+
+bind nfe_align nfe_align_chk u_align_chk (
+    .clk_i(clk_i),
+    .rst_i(rst_i),
+    .flush_i(flush_all),
+    .valid_i(inst.valid),
+    .ready_i(inst.ready),
+    .inst_v_i(inst.inst_v),
+    .inst_i(inst.inst),
+    .ftq_idx_i(inst.ftq_idx),
+    .block_end_i(inst.block_end),
+    .blk_valid_i(blk.valid),
+    .blk_ready_i(blk.ready),
+    .correction_valid_i(correction.valid)
+);

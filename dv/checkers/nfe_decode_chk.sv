@@ -1,0 +1,126 @@
+module nfe_decode_chk
+  import nfe_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_i,
+    input logic flush_i,
+    input logic valid_i,
+    input logic ready_i,
+    input logic [UOPQ_IN_W-1:0] uop_v_i,
+    input uop_t [UOPQ_IN_W-1:0] uop_i,
+    input ftq_idx_t ftq_idx_i,
+    input logic block_end_i
+);
+
+  localparam int unsigned SPAN_W = OFF_W + 2;
+
+  logic [UOPQ_IN_W-1:0] lane_ok;
+  logic [UOPQ_IN_W-1:0] order_ok;
+  logic [UOPQ_IN_W-1:0] top_lane;
+  logic run_valid_q;
+  logic run_last_q;
+  ftq_idx_t run_idx_q;
+  logic [SPAN_W-1:0] run_next_q;
+  logic run_valid;
+  logic run_last;
+  ftq_idx_t run_idx;
+  logic [SPAN_W-1:0] run_next;
+
+  // lane rules
+  always_comb begin
+    for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
+      top_lane[lane] = uop_v_i[lane] && ((lane == UOPQ_IN_W - 1) || !uop_v_i[lane+1]);
+      lane_ok[lane]  = 1'b1;
+      if (lane > 0 && uop_v_i[lane] && !uop_v_i[lane-1]) lane_ok[lane] = 1'b0;
+      if (uop_v_i[lane]) begin
+        if (uop_i[lane].ftq_idx != ftq_idx_i) lane_ok[lane] = 1'b0;
+        if (uop_i[lane].last && !(top_lane[lane] && block_end_i)) lane_ok[lane] = 1'b0;
+        if (top_lane[lane] && block_end_i && !uop_i[lane].last) lane_ok[lane] = 1'b0;
+        if (uop_i[lane].fault && (uop_i[lane].fu != FU_FAULT || uop_i[lane].rd_v ||
+                                  uop_i[lane].rs1_v || uop_i[lane].rs2_v || uop_i[lane].rs3_v ||
+                                  uop_i[lane].imm != '0 || uop_i[lane].einstr != '0))
+          lane_ok[lane] = 1'b0;
+        if (uop_i[lane].fused && (uop_i[lane].rvc || uop_i[lane].instr2 == '0))
+          lane_ok[lane] = 1'b0;
+        if (!uop_i[lane].last && (uop_i[lane].pred_taken || (uop_i[lane].pred_target != '0)))
+          lane_ok[lane] = 1'b0;
+      end
+    end
+  end
+
+  // offsets run on without a gap inside a block
+  always_comb begin
+    run_valid = run_valid_q;
+    run_last  = run_last_q;
+    run_idx   = run_idx_q;
+    run_next  = run_next_q;
+    for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
+      order_ok[lane] = 1'b1;
+      if (uop_v_i[lane]) begin
+        if (run_valid && !run_last) begin
+          order_ok[lane] = (uop_i[lane].ftq_idx == run_idx) &&
+              (SPAN_W'(uop_i[lane].offset) == run_next);
+        end else begin
+          order_ok[lane] = (uop_i[lane].offset <= OFF_W'(1));
+        end
+        run_valid = 1'b1;
+        run_last = uop_i[lane].last;
+        run_idx = uop_i[lane].ftq_idx;
+        run_next = SPAN_W'(uop_i[lane].offset) +
+            (uop_i[lane].fused ? SPAN_W'(4) : uop_i[lane].rvc ? SPAN_W'(1) : SPAN_W'(2));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush_i) begin
+      run_valid_q <= 1'b0;
+      run_last_q  <= 1'b0;
+      run_idx_q   <= '0;
+      run_next_q  <= '0;
+    end else if (valid_i && ready_i) begin
+      run_valid_q <= run_valid;
+      run_last_q  <= run_last;
+      run_idx_q   <= run_idx;
+      run_next_q  <= run_next;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (rst_i) valid_i |-> &lane_ok)
+  else $error("decode lane rule broken, lanes %b ok %b", uop_v_i, lane_ok);
+  assert property (@(posedge clk_i) disable iff (rst_i) valid_i |-> &order_ok)
+  else $error("decode offsets not contiguous, lanes %b ok %b", uop_v_i, order_ok);
+  assert property (@(posedge clk_i) disable iff (rst_i) valid_i |-> (uop_v_i != '0) || block_end_i);
+  assert property (@(posedge clk_i) disable iff (rst_i) !$isunknown(valid_i));
+
+  // a write is held until the queue takes it
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      valid_i && !ready_i && !flush_i |=> flush_i || (valid_i && $stable(
+      uop_v_i
+  ) && $stable(
+      uop_i
+  ) && $stable(
+      ftq_idx_i
+  ) && $stable(
+      block_end_i
+  )));
+
+  for (genvar lane = 0; lane < UOPQ_IN_W; lane++) begin : g_known
+    assert property (@(posedge clk_i) disable iff (rst_i) valid_i && uop_v_i[lane] |-> !$isunknown(
+        uop_i[lane]
+    ));
+  end
+
+endmodule
+
+bind nfe_decode nfe_decode_chk u_decode_chk (
+    .clk_i(clk_i),
+    .rst_i(rst_i),
+    .flush_i(flush_all),
+    .valid_i(uop.valid),
+    .ready_i(uop.ready),
+    .uop_v_i(uop.uop_v),
+    .uop_i(uop.uop),
+    .ftq_idx_i(uop.ftq_idx),
+    .block_end_i(uop.block_end)
+);

@@ -1,0 +1,175 @@
+module nfe_uopq_chk
+  import nfe_pkg::*;
+#(
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned FTQ_DEPTH = nfe_pkg::FTQ_DEPTH,
+    // verilator lint_on VARHIDDEN
+    parameter int unsigned COUNT_W   = 6
+) (
+    input logic clk_i,
+    input logic rst_i,
+    input logic flush_i,
+    input ftq_idx_t flush_idx_i,
+    input logic dec_valid_i,
+    input logic dec_ready_i,
+    input logic [UOPQ_IN_W-1:0] dec_uop_v_i,
+    input ftq_idx_t dec_ftq_idx_i,
+    input logic dec_block_end_i,
+    input logic uoc_valid_i,
+    input logic uoc_ready_i,
+    input logic [UOPQ_IN_W-1:0] uoc_uop_v_i,
+    input ftq_idx_t uoc_ftq_idx_i,
+    input logic uoc_block_end_i,
+    input logic [DELIVER_W-1:0] uop_valid_i,
+    input uop_t [DELIVER_W-1:0] uop_i,
+    input logic uop_ready_i,
+    input logic [COUNT_W-1:0] count_i
+);
+
+  localparam int unsigned SPAN_W = OFF_W + 2;
+
+  logic dec_take;
+  logic uoc_take;
+  ftq_idx_t expect_q;
+  int occupancy_q;
+  int occupancy_next;
+  logic [DELIVER_W-1:0] order_ok;
+  logic [DELIVER_W-1:0] packed_ok;
+  logic run_valid_q;
+  logic run_last_q;
+  ftq_idx_t run_idx_q;
+  logic [SPAN_W-1:0] run_next_q;
+  logic run_valid;
+  logic run_last;
+  ftq_idx_t run_idx;
+  logic [SPAN_W-1:0] run_next;
+
+  function automatic ftq_idx_t ftq_next(ftq_idx_t index);
+    return (index == ftq_idx_t'(FTQ_DEPTH - 1)) ? '0 : index + ftq_idx_t'(1);
+  endfunction
+
+  function automatic int ones(logic [UOPQ_IN_W-1:0] valid);
+    int total;
+
+    total = 0;
+    for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
+      total += int'(valid[lane]);
+    end
+    return total;
+  endfunction
+
+  function automatic logic [SPAN_W-1:0] parcels(uop_t op);
+    if (op.fused) return SPAN_W'(4);
+    return op.rvc ? SPAN_W'(1) : SPAN_W'(2);
+  endfunction
+
+  assign dec_take = dec_valid_i && dec_ready_i;
+  assign uoc_take = uoc_valid_i && uoc_ready_i;
+
+  // reference occupancy and admission order
+  always_comb begin
+    occupancy_next = occupancy_q;
+    if (dec_take) occupancy_next += ones(dec_uop_v_i);
+    if (uoc_take) occupancy_next += ones(uoc_uop_v_i);
+    if (uop_ready_i) occupancy_next -= $countones(uop_valid_i);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      expect_q <= '0;
+      occupancy_q <= 0;
+    end else if (flush_i) begin
+      expect_q <= ftq_next(flush_idx_i);
+      occupancy_q <= 0;
+    end else begin
+      occupancy_q <= occupancy_next;
+      if ((dec_take && dec_block_end_i) || (uoc_take && uoc_block_end_i)) begin
+        expect_q <= ftq_next(expect_q);
+      end
+    end
+  end
+
+  // offsets run on without a gap inside a block
+  always_comb begin
+    run_valid = run_valid_q;
+    run_last  = run_last_q;
+    run_idx   = run_idx_q;
+    run_next  = run_next_q;
+    for (int slot = 0; slot < DELIVER_W; slot++) begin
+      order_ok[slot]  = 1'b1;
+      packed_ok[slot] = (slot == 0) || !uop_valid_i[slot] || uop_valid_i[slot-1];
+      if (uop_valid_i[slot]) begin
+        if (run_valid && !run_last) begin
+          order_ok[slot] = (uop_i[slot].ftq_idx == run_idx) &&
+              (SPAN_W'(uop_i[slot].offset) == run_next);
+        end else begin
+          order_ok[slot] = (uop_i[slot].offset <= OFF_W'(1));
+        end
+        run_valid = 1'b1;
+        run_last  = uop_i[slot].last;
+        run_idx   = uop_i[slot].ftq_idx;
+        run_next  = SPAN_W'(uop_i[slot].offset) + parcels(uop_i[slot]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush_i) begin
+      run_valid_q <= 1'b0;
+      run_last_q  <= 1'b0;
+      run_idx_q   <= '0;
+      run_next_q  <= '0;
+    end else if (uop_ready_i) begin
+      run_valid_q <= run_valid;
+      run_last_q  <= run_last;
+      run_idx_q   <= run_idx;
+      run_next_q  <= run_next;
+    end
+  end
+
+  // queue never overflows and matches the reference count
+  assert property (@(posedge clk_i) disable iff (rst_i) count_i <= COUNT_W'(UOPQ_DEPTH));
+  assert property (@(posedge clk_i) disable iff (rst_i) occupancy_q == int'(count_i));
+
+  // one input per cycle, blocks admitted in FTQ order
+  assert property (@(posedge clk_i) disable iff (rst_i) !(dec_take && uoc_take));
+  assert property (@(posedge clk_i) disable iff (rst_i) dec_take |-> dec_ftq_idx_i == expect_q);
+  assert property (@(posedge clk_i) disable iff (rst_i) uoc_take |-> uoc_ftq_idx_i == expect_q);
+
+  // presentation
+  assert property (@(posedge clk_i) disable iff (rst_i) &packed_ok);
+  assert property (@(posedge clk_i) disable iff (rst_i) flush_i |-> uop_valid_i == '0);
+  assert property (@(posedge clk_i) disable iff (rst_i) &order_ok)
+  else $error("delivered offsets not contiguous, slots %b ok %b", uop_valid_i, order_ok);
+
+  for (genvar slot = 0; slot < DELIVER_W; slot++) begin : g_known
+    assert property (@(posedge clk_i) disable iff (rst_i) uop_valid_i[slot] |-> !$isunknown(
+        uop_i[slot]
+    ));
+  end
+
+endmodule
+
+bind nfe_uopq nfe_uopq_chk #(
+    .FTQ_DEPTH(FTQ_DEPTH),
+    .COUNT_W  (COUNT_W)
+) u_uopq_chk (
+    .clk_i(clk_i),
+    .rst_i(rst_i),
+    .flush_i(flush_all),
+    .flush_idx_i(redirect.ftq_idx),
+    .dec_valid_i(dec.valid),
+    .dec_ready_i(dec.ready),
+    .dec_uop_v_i(dec.uop_v),
+    .dec_ftq_idx_i(dec.ftq_idx),
+    .dec_block_end_i(dec.block_end),
+    .uoc_valid_i(uoc.valid),
+    .uoc_ready_i(uoc.ready),
+    .uoc_uop_v_i(uoc.uop_v),
+    .uoc_ftq_idx_i(uoc.ftq_idx),
+    .uoc_block_end_i(uoc.block_end),
+    .uop_valid_i(uop_valid_o),
+    .uop_i(uop_o),
+    .uop_ready_i(uop_ready_i),
+    .count_i(count_q)
+);

@@ -1,0 +1,1 @@
+rtl/uopq/nfe_uopq.sv
