@@ -46,7 +46,7 @@ lint:
 # elab: yosys finds no latch, loop, undriven or multiply driven net
 elab:
 	mkdir -p $(BUILD)
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab.log syn/elab.ys
 
 test: all $(SPIKE)
 	dv/run_tests.sh $(OBJ) $(BUILD)

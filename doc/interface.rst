@@ -262,8 +262,8 @@ completes but is not installed, and the fetch that needed it walks again.
 Stall events
 ~~~~~~~~~~~~
 
-``event_o`` has one bit per event, high for every cycle in which the event
-occurs. The numbers are the bit positions, also given in ``include/nfe_regs.h``.
+``event_o`` has one bit per event. A bit is high in the cycle after each cycle
+in which its event occurs, because the outputs are registered. The numbers are the bit positions, also given in ``include/nfe_regs.h``.
 
 ===== ======================== ====================================================
 bit   event                    counted cycle
@@ -421,8 +421,8 @@ bimodal              two tables (slot 0 and slot 1) of 4,096 two-bit counters
 return stack         32 entries of 41 bits and a 5-bit pointer
 ==================== =====================================================================
 
-Reset clears the BTB valid bits and the return-stack pointer. Counters and
-return-stack entries are not reset. The definitions below never read a counter
+Reset clears the BTB valid bits, the return-stack pointer and the return-stack
+entries. Counters are not reset. The definitions below never read a counter
 that has not been written.
 
 For a block start S, the BTB set is S[10:1], the tag S[30:11] and the bimodal
@@ -448,6 +448,13 @@ state described below.
 6. Without a taken slot the block ends at F - 1 and the next block starts at
    S + 2F.
 
+The final prediction is reported as follows. The target is always the start
+of the next block, taken or not. The taken slot is 0 when the block is not
+taken. On a miss both slots are reported as 0. The metadata holds the way that
+hit (0 on a miss), the valid bits of the four ways of the set at the launch of
+the lookup, the entry read (0 on a miss), and for each slot its counter when the
+slot is active and cond, and 0 otherwise.
+
 The return stack is then updated by the taken slot: a call or icall pushes
 S + 2(end + 1), and a ret pops. A push increments the pointer modulo 32 and
 writes the entry at the new pointer, overwriting the oldest entry when the stack
@@ -465,8 +472,9 @@ Each block records a snapshot of the return stack before its own update: the
 pointer and the top entry. A redirect that names entry k at offset o restores
 the pointer and the top entry from the snapshot of k. If the redirect includes
 the named instruction, a call or icall at o then pushes its PC plus its length,
-and a ret at o pops. The named instruction's kind comes from the redirect (from
-predecode for a predecode correction). The next block predicted after the
+and a ret at o pops. The named instruction's kind comes from a mispredict
+redirect or from predecode for a predecode correction. Other causes restore the
+snapshot only. The next block predicted after the
 redirect starts at the redirect target and sees the repaired stack.
 
 Training
