@@ -1,0 +1,158 @@
+#include <cstdio>
+#include <cstring>
+
+#include "harness.h"
+
+void AxiSlave::reset() {
+  outstanding_.clear();
+  presented_ = -1;
+  ar_pending_ = false;
+  arready_ = false;
+}
+
+void AxiSlave::set_error_budget(unsigned lines, const std::set<uint64_t> &executed_lines) {
+  error_budget_ = lines;
+  executed_lines_ = executed_lines;
+}
+
+void AxiSlave::drive(Ports &ports, uint64_t cycle) {
+  arready_ = (rng_() % 100) < 75;
+  ports.arready = arready_;
+
+  // a beat stays on the bus until it is taken
+  if (presented_ < 0) {
+    std::vector<int> candidates;
+    for (size_t i = 0; i < outstanding_.size(); i++)
+      if (outstanding_[i].ready_cycle <= cycle) candidates.push_back(int(i));
+    if (!candidates.empty() && (rng_() % 100) < 85) presented_ = candidates[rng_() % candidates.size()];
+  }
+
+  ports.rvalid = presented_ >= 0;
+  if (presented_ >= 0) {
+    const Read &read = outstanding_[size_t(presented_)];
+    std::memcpy(ports.rdata, read.data + 16 * read.beat, 16);
+    ports.rid = read.id;
+    ports.rresp = (read.error && read.beat == read.error_beat) ? read.resp : 0;
+    ports.rlast = read.beat == 3;
+  } else {
+    std::memset(ports.rdata, 0, sizeof ports.rdata);
+    ports.rid = 0;
+    ports.rresp = 0;
+    ports.rlast = false;
+  }
+}
+
+std::string AxiSlave::observe(const Ports &ports, uint64_t cycle) {
+  char text[200];
+
+  if (ports.rvalid && ports.rready && presented_ >= 0) {
+    Read &read = outstanding_[size_t(presented_)];
+    read.beat++;
+    if (read.beat == 4) outstanding_.erase(outstanding_.begin() + presented_);
+    presented_ = -1;
+  }
+
+  if (!ports.rready) return "AXI rready low out of reset";
+
+  if (ar_pending_ && (!ports.arvalid || ports.araddr != ar_address_ || ports.arid != ar_id_)) {
+    std::snprintf(text, sizeof text, "AXI arvalid dropped or changed before arready (was 0x%llx id %u)",
+                  (unsigned long long)ar_address_, ar_id_);
+    return text;
+  }
+  ar_pending_ = false;
+  if (!ports.arvalid) return "";
+
+  if (ports.araddr % kLineBytes || ports.arlen != 3 || ports.arsize != 4 || ports.arburst != 1 ||
+      ports.arcache != 15 || (ports.arprot & 6) != 6 || ports.arid > 7) {
+    std::snprintf(text, sizeof text,
+                  "AXI read attributes addr 0x%llx len %u size %u burst %u cache %u prot %u id %u",
+                  (unsigned long long)ports.araddr, ports.arlen, ports.arsize, ports.arburst, ports.arcache,
+                  ports.arprot, ports.arid);
+    return text;
+  }
+  if (!arready_) {
+    ar_pending_ = true;
+    ar_address_ = ports.araddr;
+    ar_id_ = ports.arid;
+    return "";
+  }
+
+  for (const Read &read : outstanding_) {
+    if (read.id == ports.arid) {
+      std::snprintf(text, sizeof text, "AXI id %u reused before its last beat", ports.arid);
+      return text;
+    }
+    if (read.address == ports.araddr) {
+      std::snprintf(text, sizeof text, "AXI line 0x%llx read twice while outstanding",
+                    (unsigned long long)ports.araddr);
+      return text;
+    }
+  }
+
+  Read read;
+  read.id = ports.arid;
+  read.address = ports.araddr;
+  for (unsigned i = 0; i < kLineBytes; i++) read.data[i] = memory_.read8(read.address + i);
+  read.error = false;
+  read.resp = 0;
+  read.error_beat = rng_() % 4;
+  if (!memory_.in_dram(read.address)) {
+    read.error = true;
+    read.resp = 3;
+  } else if (error_set_.count(read.address)) {
+    read.error = true;
+    read.resp = 2;
+  } else if (error_budget_ > 0 && !executed_lines_.count(read.address) && rng_() % 2 == 0) {
+    error_set_.insert(read.address);
+    error_budget_--;
+    read.error = true;
+    read.resp = 2;
+  }
+  read.ready_cycle = cycle + 20 + rng_() % 41;
+  read.beat = 0;
+  outstanding_.push_back(read);
+  reads_++;
+  return "";
+}
+
+void L2Tlb::reset() {
+  busy_ = false;
+  ready_ = false;
+  req_pending_ = false;
+}
+
+void L2Tlb::drive(Ports &ports, uint64_t cycle) {
+  ready_ = !busy_ && (rng_() % 100) < 70;
+  ports.tlb_req_ready = ready_;
+  ports.tlb_resp_valid = busy_ && done_cycle_ == cycle;
+  ports.tlb_resp_ppn = result_.ppn;
+  ports.tlb_resp_level = result_.level;
+  ports.tlb_resp_perm = result_.perm;
+  ports.tlb_resp_page_fault = result_.page_fault;
+  ports.tlb_resp_access_fault = result_.access_fault;
+}
+
+std::string L2Tlb::observe(const Ports &ports, uint64_t cycle) {
+  char text[160];
+  if (busy_ && done_cycle_ == cycle) busy_ = false;
+
+  if (req_pending_ && (!ports.tlb_req_valid || ports.tlb_req_vpn != req_vpn_ || ports.tlb_req_asid != req_asid_)) {
+    std::snprintf(text, sizeof text, "L2 TLB request 0x%llx dropped or changed before ready",
+                  (unsigned long long)req_vpn_);
+    return text;
+  }
+  req_pending_ = false;
+  if (!ports.tlb_req_valid) return "";
+  if (!ready_) {
+    req_pending_ = true;
+    req_vpn_ = ports.tlb_req_vpn;
+    req_asid_ = ports.tlb_req_asid;
+    return "";
+  }
+
+  result_ = sv39_walk(memory_, ports.satp, ports.tlb_req_vpn);
+  busy_ = true;
+  done_cycle_ = cycle + 1 + rng_() % 10;
+  walks_++;
+  return "";
+}

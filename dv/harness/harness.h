@@ -1,0 +1,242 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "ref_decoder.h"
+
+constexpr unsigned kSlots = 6;
+constexpr unsigned kPmpEntries = 16;
+constexpr uint64_t kLineBytes = 64;
+constexpr uint64_t kPageBytes = 4096;
+
+enum RedirectCause : unsigned {
+  RD_MISPREDICT = 0,
+  RD_EXCEPTION = 1,
+  RD_INTERRUPT = 2,
+  RD_DEBUG_HALT = 3,
+  RD_FENCE_I = 4,
+  RD_SFENCE_VMA = 5,
+  RD_CONTEXT = 6
+};
+
+// values at the ports of nfe_top, one cycle
+struct Ports {
+  bool rst = false;
+  bool enable = false;
+  uint64_t boot_addr = 0;
+  uint64_t satp = 0;
+  unsigned priv = 3;
+  uint8_t pmpcfg[kPmpEntries] = {};
+  uint64_t pmpaddr[kPmpEntries] = {};
+
+  bool uop_valid[kSlots] = {};
+  bool uop_ready = false;
+  RefUop uop[kSlots] = {};
+  unsigned uop_ftq_idx[kSlots] = {};
+  unsigned uop_offset[kSlots] = {};
+  bool uop_last[kSlots] = {};
+  bool uop_pred_taken[kSlots] = {};
+  uint64_t uop_pred_target[kSlots] = {};
+
+  bool redirect_valid = false;
+  unsigned redirect_cause = 0;
+  unsigned redirect_ftq_idx = 0;
+  unsigned redirect_offset = 0;
+  uint64_t redirect_target = 0;
+  unsigned redirect_kind = 0;
+  bool redirect_taken = false;
+  bool redirect_rvc = false;
+  uint64_t redirect_br_target = 0;
+  uint64_t sfence_vaddr = 0;
+  unsigned sfence_asid = 0;
+  bool sfence_rs1_zero = false;
+  bool sfence_rs2_zero = false;
+
+  bool commit_valid[kSlots] = {};
+  unsigned commit_ftq_idx[kSlots] = {};
+  bool commit_last[kSlots] = {};
+
+  bool arvalid = false;
+  bool arready = false;
+  uint64_t araddr = 0;
+  unsigned arid = 0, arlen = 0, arsize = 0, arburst = 0, arprot = 0, arcache = 0;
+  bool rvalid = false;
+  bool rready = false;
+  uint8_t rdata[16] = {};
+  unsigned rid = 0;
+  unsigned rresp = 0;
+  bool rlast = false;
+
+  bool tlb_req_valid = false;
+  bool tlb_req_ready = false;
+  uint64_t tlb_req_vpn = 0;
+  unsigned tlb_req_asid = 0;
+  bool tlb_resp_valid = false;
+  uint64_t tlb_resp_ppn = 0;
+  unsigned tlb_resp_level = 0;
+  unsigned tlb_resp_perm = 0;
+  bool tlb_resp_page_fault = false;
+  bool tlb_resp_access_fault = false;
+
+  unsigned events = 0;
+};
+
+// device under test behind the port struct
+class Dut {
+ public:
+  virtual ~Dut() = default;
+  // drive inputs with clk low, settle, and read outputs
+  virtual void evaluate(Ports &ports) = 0;
+  // rising edge
+  virtual void clock() = 0;
+  virtual void finish() {}
+};
+
+Dut *make_dut(int argc, char **argv, uint32_t seed);
+
+struct Options {
+  std::string elf;
+  unsigned random_count = 0;
+  uint32_t seed = 1;
+  unsigned resolve_min = 8, resolve_max = 40;
+  unsigned ready_percent = 100;
+  uint64_t max_cycles = 0;
+  unsigned interrupts = 0;
+  unsigned debug_halts = 0;
+  unsigned axi_errors = 0;
+  std::vector<uint64_t> reset_at;
+  unsigned parity_flips = 0;
+  bool quiet = false;
+  std::string work_dir;
+};
+
+// sparse byte image of physical memory
+class Memory {
+ public:
+  bool load_elf(const std::string &path, std::string &err);
+  void reset() { pages_ = initial_; }
+  uint8_t read8(uint64_t address) const;
+  uint64_t read64(uint64_t address) const;
+  uint32_t read32(uint64_t address) const;
+  void write(uint64_t address, uint64_t data, unsigned bytes);
+  bool in_dram(uint64_t address) const { return address >= kDramBase && address < kDramBase + kDramBytes; }
+  uint64_t entry() const { return entry_; }
+
+  static constexpr uint64_t kDramBase = 0x80000000ull;
+  static constexpr uint64_t kDramBytes = 2048ull << 20;
+
+ private:
+  std::unordered_map<uint64_t, std::vector<uint8_t>> pages_, initial_;
+  uint64_t entry_ = 0;
+};
+
+struct RegWrite {
+  char kind;  // 'x', 'f' or 'c'
+  unsigned number;
+  uint64_t value;
+};
+
+struct MemWrite {
+  uint64_t address;
+  uint64_t data;
+  unsigned bytes;
+};
+
+struct LogEntry {
+  uint64_t pc = 0;
+  uint32_t bits = 0;
+  bool bits_known = false;
+  bool commit_seen = false;
+  unsigned priv = 3;
+  bool trap = false;
+  unsigned cause = 0;
+  uint64_t tval = 0;
+  std::vector<RegWrite> regs;
+  std::vector<MemWrite> stores;
+};
+
+bool run_spike(const std::string &elf, const std::string &log_path, std::string &err);
+bool parse_spike_log(const std::string &log_path, uint64_t entry, std::vector<LogEntry> &boot,
+                     std::vector<LogEntry> &program, std::string &err);
+
+struct WalkResult {
+  uint64_t ppn = 0;
+  unsigned level = 0;
+  unsigned perm = 0;
+  bool page_fault = false;
+  bool access_fault = false;
+};
+
+WalkResult sv39_walk(const Memory &memory, uint64_t satp, uint64_t vpn);
+// translation of a fetch address for the harness's own bookkeeping, false on a fault
+bool translate_fetch(const Memory &memory, uint64_t satp, unsigned priv, uint64_t va, uint64_t &pa);
+
+class AxiSlave {
+ public:
+  AxiSlave(Memory &memory, std::mt19937 &rng) : memory_(memory), rng_(rng) {}
+  void reset();
+  void drive(Ports &ports, uint64_t cycle);
+  // returns an empty string or a protocol error
+  std::string observe(const Ports &ports, uint64_t cycle);
+  void set_error_budget(unsigned lines, const std::set<uint64_t> &executed_lines);
+  uint64_t reads() const { return reads_; }
+  uint64_t error_lines() const { return error_set_.size(); }
+
+ private:
+  struct Read {
+    unsigned id;
+    uint64_t address;
+    uint8_t data[kLineBytes];
+    bool error;
+    unsigned error_beat;
+    unsigned resp;
+    uint64_t ready_cycle;
+    unsigned beat;
+  };
+
+  Memory &memory_;
+  std::mt19937 &rng_;
+  std::vector<Read> outstanding_;
+  int presented_ = -1;
+  bool ar_pending_ = false;
+  uint64_t ar_address_ = 0;
+  unsigned ar_id_ = 0;
+  bool arready_ = false;
+  unsigned error_budget_ = 0;
+  std::set<uint64_t> executed_lines_;
+  std::set<uint64_t> error_set_;
+  uint64_t reads_ = 0;
+};
+
+class L2Tlb {
+ public:
+  L2Tlb(Memory &memory, std::mt19937 &rng) : memory_(memory), rng_(rng) {}
+  void reset();
+  void drive(Ports &ports, uint64_t cycle);
+  std::string observe(const Ports &ports, uint64_t cycle);
+  uint64_t walks() const { return walks_; }
+
+ private:
+  Memory &memory_;
+  std::mt19937 &rng_;
+  bool busy_ = false;
+  uint64_t done_cycle_ = 0;
+  WalkResult result_;
+  bool ready_ = false;
+  bool req_pending_ = false;
+  uint64_t req_vpn_ = 0;
+  unsigned req_asid_ = 0;
+  uint64_t walks_ = 0;
+};
+
+// hooks for further checkers, weak so that a build may leave them out
+void harness_hook_reset();
+void harness_hook_cycle(uint64_t cycle, const Ports &ports);
+bool harness_hook_final(std::string &err);

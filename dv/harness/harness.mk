@@ -1,0 +1,35 @@
+OBJ ?= obj
+PARAMS ?=
+RISCV_GCC ?= riscv64-unknown-elf-gcc
+VERILATOR ?= verilator
+HARNESS_JOBS ?= 8
+
+HARNESS_DIR := dv/harness
+HARNESS_CPP := $(wildcard $(HARNESS_DIR)/*.cpp)
+HARNESS_HDR := $(wildcard $(HARNESS_DIR)/*.h)
+HARNESS_SV := $(wildcard $(HARNESS_DIR)/*.sv)
+HARNESS_RTL_F ?= rtl/nfe.f
+HARNESS_CHECKERS_F := $(wildcard dv/checkers.f)
+HARNESS_RTL_DEPS := $(wildcard rtl/*.f rtl/*/*.sv dv/checkers.f dv/checkers/*.sv)
+
+HARNESS_VFLAGS := --cc --exe --build -j $(HARNESS_JOBS) --assert --x-assign unique --x-initial unique \
+  --top-module nfe_top -Wno-fatal -CFLAGS "-O2 -std=c++17 -I$(abspath $(HARNESS_DIR))" \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+
+$(OBJ)/nfe_harness: $(HARNESS_CPP) $(HARNESS_HDR) $(HARNESS_SV) $(HARNESS_RTL_DEPS) $(HARNESS_DIR)/harness.mk
+	@mkdir -p $(OBJ)/harness_build
+	$(VERILATOR) $(HARNESS_VFLAGS) $(PARAMS) -Mdir $(OBJ)/harness_build -o $(abspath $@) \
+	  -f $(HARNESS_RTL_F) $(addprefix -f ,$(HARNESS_CHECKERS_F)) $(HARNESS_SV) $(abspath $(HARNESS_CPP))
+
+# directed programs
+CASE_SRCS := $(wildcard dv/tests/cases/*.S)
+CASE_ELFS := $(patsubst dv/tests/cases/%.S,$(OBJ)/cases/%.elf,$(CASE_SRCS))
+CASE_CFLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -nostdlib -nostartfiles -static -T dv/tests/cases/link.ld
+
+.PHONY: harness-cases
+harness-cases: $(CASE_ELFS)
+all: harness-cases
+
+$(OBJ)/cases/%.elf: dv/tests/cases/%.S dv/tests/cases/link.ld
+	@mkdir -p $(@D)
+	$(RISCV_GCC) $(CASE_CFLAGS) $< -o $@

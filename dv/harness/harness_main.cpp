@@ -1,0 +1,316 @@
+#include <unistd.h>
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+
+#include "backend.h"
+#include "harness.h"
+
+#if __has_include("progen.h")
+#include "progen.h"
+#else
+bool progen_build_elf(unsigned n, unsigned seed, const std::string &dir, std::string &elf, std::string &err);
+#endif
+
+// the generator and the prediction model link in when their sources are present
+bool progen_build_elf(unsigned n, unsigned seed, const std::string &dir, std::string &elf, std::string &err)
+    __attribute__((weak));
+void pred_model_reset() __attribute__((weak));
+bool pred_model_ok() __attribute__((weak));
+std::string pred_model_error() __attribute__((weak));
+void pred_model_stats(FILE *out) __attribute__((weak));
+
+namespace {
+
+constexpr uint64_t kWatchdogCycles = 20000;
+constexpr unsigned kInitialReset = 5;
+
+void usage() {
+  std::fprintf(stderr,
+               "usage: nfe_harness (--elf FILE | --random N) [--seed S] [--resolve A:B] [--ready P]\n"
+               "                   [--max-cycles C] [--interrupts N] [--debug-halts N] [--axi-errors N]\n"
+               "                   [--reset-at C1,C2,...] [--parity-flips N] [--quiet]\n");
+}
+
+bool parse_options(int argc, char **argv, Options &options) {
+  for (int i = 1; i < argc; i++) {
+    std::string name = argv[i];
+    if (name.rfind("+", 0) == 0) continue;
+    if (name == "--quiet") {
+      options.quiet = true;
+      continue;
+    }
+    if (i + 1 >= argc) return false;
+    std::string value = argv[++i];
+    char *end = nullptr;
+    unsigned long long number = std::strtoull(value.c_str(), &end, 0);
+    bool numeric = end && *end == 0;
+    if (name == "--elf")
+      options.elf = value;
+    else if (name == "--random" && numeric)
+      options.random_count = unsigned(number);
+    else if (name == "--seed" && numeric)
+      options.seed = uint32_t(number);
+    else if (name == "--ready" && numeric && number <= 100)
+      options.ready_percent = unsigned(number);
+    else if (name == "--max-cycles" && numeric)
+      options.max_cycles = number;
+    else if (name == "--interrupts" && numeric)
+      options.interrupts = unsigned(number);
+    else if (name == "--debug-halts" && numeric)
+      options.debug_halts = unsigned(number);
+    else if (name == "--axi-errors" && numeric)
+      options.axi_errors = unsigned(number);
+    else if (name == "--parity-flips" && numeric)
+      options.parity_flips = unsigned(number);
+    else if (name == "--resolve") {
+      unsigned low = 0, high = 0;
+      if (std::sscanf(value.c_str(), "%u:%u", &low, &high) != 2 || low > high) return false;
+      options.resolve_min = low;
+      options.resolve_max = high;
+    } else if (name == "--reset-at") {
+      size_t position = 0;
+      while (position < value.size()) {
+        size_t comma = value.find(',', position);
+        if (comma == std::string::npos) comma = value.size();
+        options.reset_at.push_back(std::strtoull(value.substr(position, comma - position).c_str(), nullptr, 0));
+        position = comma + 1;
+      }
+      std::sort(options.reset_at.begin(), options.reset_at.end());
+    } else
+      return false;
+  }
+  return !options.elf.empty() != (options.random_count != 0);
+}
+
+// every line that holds a byte of an executed instruction, by physical address
+std::set<uint64_t> executed_lines(const Memory &elf_image, const std::vector<LogEntry> &log) {
+  Memory image = elf_image;
+  for (const LogEntry &entry : log)
+    for (const MemWrite &store : entry.stores) image.write(store.address, store.data, store.bytes);
+
+  std::set<uint64_t> lines;
+  uint64_t satp = 0;
+  for (const LogEntry &entry : log) {
+    unsigned length = entry.bits_known ? ref_length(entry.bits) : 4;
+    for (uint64_t at : {entry.pc, entry.pc + length - 1}) {
+      uint64_t physical = 0;
+      if (translate_fetch(image, satp, entry.priv, at, physical)) lines.insert(physical & ~(kLineBytes - 1));
+      lines.insert(at & ~(kLineBytes - 1) & ((1ull << 40) - 1));
+    }
+    for (const RegWrite &write : entry.regs)
+      if (write.kind == 'c' && write.number == 0x180) satp = write.value;
+  }
+  return lines;
+}
+
+struct ResetWindow {
+  uint64_t start, end;
+};
+
+}  // namespace
+
+void harness_hook_reset() __attribute__((weak));
+void harness_hook_cycle(uint64_t, const Ports &) __attribute__((weak));
+bool harness_hook_final(std::string &) __attribute__((weak));
+
+int main(int argc, char **argv) {
+  Options options;
+  if (!parse_options(argc, argv, options)) {
+    usage();
+    return 2;
+  }
+  if (options.parity_flips) {
+    std::printf("parity flips are not supported: the design has no parity check yet\n");
+    std::printf("FAIL: --parity-flips cannot run\n");
+    return 2;
+  }
+
+  std::mt19937 rng(options.seed);
+  const char *work_root = std::getenv("NFE_HARNESS_WORK");
+  options.work_dir = std::string(work_root && *work_root ? work_root : "build/harness/runs") + "/run." +
+                     std::to_string(getpid());
+  std::system(("mkdir -p " + options.work_dir).c_str());
+
+  auto finish = [&](bool pass, const std::string &reason) {
+    if (pass) {
+      std::printf("PASS\n");
+      std::system(("rm -rf " + options.work_dir).c_str());
+      return 0;
+    }
+    std::printf("FAIL: %s\n", reason.c_str());
+    std::printf("run files kept in %s\n", options.work_dir.c_str());
+    return 1;
+  };
+
+  // program
+  std::string err;
+  if (options.random_count) {
+    if (!progen_build_elf) return finish(false, "program generator is not linked into this build");
+    if (!progen_build_elf(options.random_count, options.seed, options.work_dir, options.elf, err))
+      return finish(false, "program generator: " + err);
+  }
+  Memory memory;
+  if (!memory.load_elf(options.elf, err)) return finish(false, err);
+
+  // golden log
+  std::string log_path = options.work_dir + "/spike.log";
+  std::vector<LogEntry> boot, log;
+  if (!run_spike(options.elf, log_path, err)) return finish(false, err);
+  if (!parse_spike_log(log_path, memory.entry(), boot, log, err)) return finish(false, err);
+  if (log.empty()) return finish(false, "empty commit log");
+  if (!options.max_cycles) options.max_cycles = 200000 + 200 * log.size();
+
+  Stats stats;
+  AxiSlave axi(memory, rng);
+  L2Tlb tlb(memory, rng);
+  Backend backend(options, log, boot, memory, rng, stats);
+  if (options.axi_errors) axi.set_error_budget(options.axi_errors, executed_lines(memory, log));
+
+  std::vector<ResetWindow> resets;
+  resets.push_back({0, kInitialReset});
+  for (uint64_t at : options.reset_at)
+    if (at > resets.back().end + 1) resets.push_back({at, at + 2 + rng() % 4});
+
+  std::unique_ptr<Dut> dut(make_dut(argc, argv, options.seed));
+  Ports ports;
+  ports.enable = true;
+  ports.boot_addr = memory.entry();
+
+  std::string failure;
+  size_t window = 0;
+  uint64_t cycle = 0;
+  uint64_t progress_cycle = 0;
+  for (;; cycle++) {
+    bool in_reset = window < resets.size() && cycle >= resets[window].start && cycle < resets[window].end;
+    bool first_out = window < resets.size() && cycle == resets[window].end;
+    ports.rst = in_reset;
+
+    if (in_reset && cycle == resets[window].start) {
+      memory.reset();
+      axi.reset();
+      tlb.reset();
+      backend.reset();
+      if (pred_model_reset) pred_model_reset();
+      if (harness_hook_reset) harness_hook_reset();
+    }
+
+    if (in_reset || first_out) {
+      // quiet inputs in reset, then one transfer on every input the cycle after
+      Ports idle;
+      idle.rst = in_reset;
+      idle.enable = true;
+      idle.boot_addr = memory.entry();
+      backend.drive_csrs(idle);
+      if (first_out) {
+        idle.arready = idle.rvalid = idle.rlast = true;
+        std::memset(idle.rdata, 0x5a, sizeof idle.rdata);
+        idle.tlb_req_ready = idle.tlb_resp_valid = true;
+        idle.tlb_resp_ppn = 0x80000;
+        idle.tlb_resp_perm = 0xcf;
+        idle.redirect_valid = true;
+        idle.redirect_cause = RD_MISPREDICT;
+        idle.redirect_target = memory.entry() + 0x2000;
+        idle.uop_ready = true;
+        for (unsigned i = 0; i < kSlots; i++) {
+          idle.commit_valid[i] = true;
+          idle.commit_last[i] = true;
+        }
+      }
+      ports = idle;
+    } else {
+      axi.drive(ports, cycle);
+      tlb.drive(ports, cycle);
+      backend.drive(ports, cycle);
+    }
+
+    dut->evaluate(ports);
+
+    // the first reset cycle is before any edge, so outputs are checked from the second
+    if ((in_reset && cycle > resets[window].start) || first_out) {
+      bool any_uop = false;
+      for (unsigned i = 0; i < kSlots; i++) any_uop |= ports.uop_valid[i];
+      if (ports.arvalid || ports.rready || ports.tlb_req_valid || any_uop) {
+        char text[200];
+        std::snprintf(text, sizeof text,
+                      "cycle %llu: %s reset: arvalid %d rready %d tlb_req_valid %d uop_valid %d, all must be low",
+                      (unsigned long long)cycle, in_reset ? "in" : "first cycle after", ports.arvalid,
+                      ports.rready, ports.tlb_req_valid, any_uop);
+        failure = text;
+      }
+    } else if (!in_reset) {
+      std::string problem = axi.observe(ports, cycle);
+      if (problem.empty()) problem = tlb.observe(ports, cycle);
+      if (!problem.empty()) failure = "cycle " + std::to_string(cycle) + ": " + problem;
+      backend.observe(ports, cycle);
+      if (backend.failed() && failure.empty()) failure = backend.error();
+    }
+    if (harness_hook_cycle) harness_hook_cycle(cycle, ports);
+    if (failure.empty() && pred_model_ok && !pred_model_ok())
+      failure = "cycle " + std::to_string(cycle) + ": prediction model: " + pred_model_error();
+
+    dut->clock();
+    if (first_out) {
+      window++;
+      progress_cycle = cycle;
+    }
+
+    if (!failure.empty()) break;
+    if (!in_reset && backend.done()) {
+      if (window < resets.size())
+        failure = "reset at cycle " + std::to_string(resets[window].start) + " not reached, the program ended at cycle " +
+                  std::to_string(cycle);
+      break;
+    }
+    progress_cycle = std::max(progress_cycle, backend.last_commit_cycle());
+    if (cycle - progress_cycle > kWatchdogCycles) {
+      failure = "cycle " + std::to_string(cycle) + ": nothing committed for " + std::to_string(kWatchdogCycles) +
+                " cycles (" + std::to_string(stats.committed) + " instructions committed)";
+      break;
+    }
+    if (cycle >= options.max_cycles) {
+      failure = "cycle limit " + std::to_string(options.max_cycles) + " reached";
+      break;
+    }
+  }
+  dut->clock();
+  dut->finish();
+  stats.cycles = cycle + 1;
+
+  if (failure.empty() && harness_hook_final && !harness_hook_final(err)) failure = err;
+
+  // results
+  auto ratio = [](uint64_t a, uint64_t b) { return b ? double(a) / double(b) : 0.0; };
+  std::printf("program                  %s (%zu log entries)\n", options.elf.c_str(), log.size());
+  std::printf("cycles                   %llu\n", (unsigned long long)stats.cycles);
+  std::printf("committed instructions   %llu\n", (unsigned long long)stats.committed);
+  std::printf("micro-ops per cycle      %.3f (%llu correct-path micro-ops, %llu fused)\n",
+              ratio(stats.uops, stats.cycles), (unsigned long long)stats.uops, (unsigned long long)stats.fused);
+  std::printf("bubbles per taken branch %.3f (%llu taken transfers predicted right)\n",
+              ratio(stats.taken_bubbles, stats.taken_branches), (unsigned long long)stats.taken_branches);
+  std::printf("  counted as cycles with uop_ready_i high and no micro-op presented, between the delivery of a\n"
+              "  correctly predicted taken transfer and the delivery of its target\n");
+  if (stats.latency_count)
+    std::printf("redirect latency         I-cache path min %llu avg %.2f max %llu over %llu redirects, UOC path n/a\n",
+                (unsigned long long)stats.latency_min, ratio(stats.latency_sum, stats.latency_count),
+                (unsigned long long)stats.latency_max, (unsigned long long)stats.latency_count);
+  else
+    std::printf("redirect latency         none measured\n");
+  std::printf("  counted from the cycle redirect_valid_i is high to the first micro-op presented\n");
+  std::printf("micro-op cache hit rate  n/a\n");
+  std::printf("branch MPKI              %.3f (%llu mispredict redirects)\n",
+              1000.0 * ratio(stats.mispredicts, stats.committed), (unsigned long long)stats.mispredicts);
+  std::printf("redirects                %llu (exceptions %llu, interrupts %llu, debug halts %llu)\n",
+              (unsigned long long)stats.redirects, (unsigned long long)stats.exceptions,
+              (unsigned long long)stats.interrupts, (unsigned long long)stats.debug_halts);
+  std::printf("AXI reads %llu, error lines %llu, L2 TLB walks %llu, fault micro-ops %llu\n",
+              (unsigned long long)axi.reads(), (unsigned long long)axi.error_lines(),
+              (unsigned long long)tlb.walks(), (unsigned long long)stats.fault_uops);
+  if (pred_model_stats) pred_model_stats(stdout);
+  if (options.axi_errors && axi.error_lines() == 0 && failure.empty())
+    failure = "--axi-errors asked for, but no line could be given an error";
+  return finish(failure.empty(), failure);
+}

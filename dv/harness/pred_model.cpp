@@ -1,0 +1,828 @@
+#include "pred_model.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <deque>
+#include <sstream>
+#include <vector>
+
+namespace pred_model {
+
+namespace {
+
+struct Ras {
+  uint64_t entry[kRasEntries] = {};
+  bool known[kRasEntries] = {};
+  unsigned ptr = 0;
+
+  void push(uint64_t value) {
+    ptr = (ptr + 1) % kRasEntries;
+    entry[ptr] = value & kVaMask;
+    known[ptr] = true;
+  }
+  void pop() { ptr = (ptr + kRasEntries - 1) % kRasEntries; }
+};
+
+struct PendingWrite {
+  uint64_t land = 0;
+  unsigned idx = 0;
+  uint64_t start = 0;
+  Training t;
+  bool btb_seen = false;
+  bool bim_seen = false;
+};
+
+struct Stats {
+  uint64_t predictions = 0;
+  uint64_t snapshots = 0;
+  uint64_t redirects = 0;
+  uint64_t trainings = 0;
+  uint64_t btb_writes = 0;
+  uint64_t bim_writes = 0;
+  uint64_t silent_trainings = 0;
+};
+
+struct Model {
+  // prediction arrays
+  Entry btb[kBtbSets][kBtbWays];
+  bool btb_valid[kBtbSets][kBtbWays] = {};
+  uint8_t ctr[2][kBimEntries] = {};
+  bool ctr_written[2][kBimEntries] = {};
+  Ras ras;
+
+  // ftq bookkeeping
+  unsigned depth = 48;
+  std::vector<Block> blocks = std::vector<Block>(64);
+  std::vector<uint64_t> seen_start = std::vector<uint64_t>(64);
+  std::vector<unsigned> seen_ptr = std::vector<unsigned>(64);
+  std::vector<uint64_t> seen_top = std::vector<uint64_t>(64);
+  std::vector<bool> predicted = std::vector<bool>(64);
+  bool started = false;
+  unsigned commit_ptr = 0;
+  unsigned write_ptr = 0;
+  unsigned inflight = 0;
+  std::deque<unsigned> awaiting_s1;
+  std::deque<Block> released;
+  std::deque<PendingWrite> writes;
+  Block trained;
+  bool have_trained = false;
+
+  // chain of block starts
+  bool boot_known = false;
+  uint64_t boot_addr = 0;
+  bool chain_known = false;
+  uint64_t chain_start = 0;
+  bool halted = false;
+  Block halt_block;
+  bool redirect_cycle_valid = false;
+  uint64_t redirect_cycle = 0;
+
+  // result
+  bool ok = true;
+  std::string error;
+  std::string context;
+  Stats stats;
+};
+
+Model &model() {
+  static Model m;
+  return m;
+}
+
+std::string hex(uint64_t v) {
+  char buf[32];
+  snprintf(buf, sizeof buf, "0x%" PRIx64, v);
+  return buf;
+}
+
+void fail(uint64_t cycle, int idx, uint64_t start, const std::string &field, const std::string &expected,
+          const std::string &seen) {
+  Model &m = model();
+  if (!m.ok) return;
+  m.ok = false;
+  std::ostringstream s;
+  s << "pred_model: cycle " << cycle;
+  if (idx >= 0) s << " ftq " << idx;
+  s << " start " << hex(start) << ": " << field << " expected " << expected << " seen " << seen;
+  if (!m.context.empty()) s << " (" << m.context << ")";
+  m.error = s.str();
+}
+
+void fail_num(uint64_t cycle, int idx, uint64_t start, const std::string &field, uint64_t expected,
+              uint64_t seen) {
+  fail(cycle, idx, start, field, hex(expected), hex(seen));
+}
+
+bool check(uint64_t cycle, int idx, uint64_t start, const std::string &field, uint64_t expected,
+           uint64_t seen) {
+  if (expected == seen) return true;
+  fail_num(cycle, idx, start, field, expected, seen);
+  return false;
+}
+
+bool in_flight(const Model &m, unsigned idx) {
+  if (idx >= m.depth) return false;
+  return (idx + m.depth - m.commit_ptr) % m.depth < m.inflight;
+}
+
+void apply(Model &m, const Training &t) {
+  if (t.btb_we) {
+    m.btb[t.btb.set][t.btb.way] = t.btb.entry;
+    m.btb_valid[t.btb.set][t.btb.way] = true;
+  }
+  for (unsigned q = 0; q < 2; q++) {
+    if (!(t.bim.we >> q & 1)) continue;
+    m.ctr[q][t.bim.index] = t.bim.ctr[q];
+    m.ctr_written[q][t.bim.index] = true;
+  }
+}
+
+// a lookup sees the writes of the cycles before its launch
+void apply_landed(Model &m, uint64_t last_cycle) {
+  while (!m.writes.empty() && m.writes.front().land <= last_cycle) {
+    apply(m, m.writes.front().t);
+    m.writes.pop_front();
+  }
+}
+
+std::string describe(const Prediction &p, const Meta &meta) {
+  std::ostringstream s;
+  s << "model: hit " << p.hit << " end " << p.end << " taken " << p.taken << " slot " << p.taken_slot;
+  for (unsigned i = 0; i < 2; i++)
+    s << " | slot" << i << " v " << p.slot[i].valid << " kind " << p.slot[i].kind << " end " << p.slot[i].end
+      << " target " << hex(p.slot[i].target) << " ctr " << meta.ctr[i] << (meta.ctr_known[i] ? "" : "?");
+  s << " | way " << meta.hit_way << " set_valid " << meta.set_valid << " ft " << meta.entry.ft;
+  return s.str();
+}
+
+void check_slot(uint64_t cycle, unsigned idx, uint64_t start, const std::string &name, const Slot &expected,
+                const Slot &seen) {
+  if (!check(cycle, idx, start, name + ".valid", expected.valid, seen.valid)) return;
+  if (!expected.valid) return;
+  check(cycle, idx, start, name + ".kind", expected.kind, seen.kind);
+  check(cycle, idx, start, name + ".end", expected.end, seen.end);
+  check(cycle, idx, start, name + ".target", expected.target, seen.target & kVaMask);
+}
+
+void check_entry(uint64_t cycle, unsigned idx, uint64_t start, const std::string &name, const Entry &expected,
+                 const Entry &seen) {
+  check(cycle, idx, start, name + ".tag", expected.tag, seen.tag);
+  check(cycle, idx, start, name + ".ft", expected.ft, seen.ft);
+  check_slot(cycle, idx, start, name + ".slot0", expected.slot[0], seen.slot[0]);
+  check_slot(cycle, idx, start, name + ".slot1", expected.slot[1], seen.slot[1]);
+}
+
+// final prediction from the arrays and the return stack, no side effects
+void lookup(const Model &m, uint64_t start, uint64_t unknown_target, Prediction &p, Meta &meta, std::string &gap) {
+  p = Prediction();
+  meta = Meta();
+  unsigned set = btb_set(start);
+  uint32_t tag = btb_tag(start);
+  unsigned index = bim_index(start);
+  unsigned limit = block_limit(start);
+  int way_hit = -1;
+  for (unsigned way = 0; way < kBtbWays; way++) {
+    if (m.btb_valid[set][way]) meta.set_valid |= 1u << way;
+    if (way_hit < 0 && m.btb_valid[set][way] && m.btb[set][way].tag == tag) way_hit = way;
+  }
+  for (unsigned q = 0; q < 2; q++) {
+    meta.ctr[q] = m.ctr[q][index];
+    meta.ctr_known[q] = m.ctr_written[q][index];
+  }
+  if (way_hit < 0) {
+    p.end = limit - 1;
+    p.target = (start + 2 * limit) & kVaMask;
+    return;
+  }
+  p.hit = true;
+  meta.hit_way = way_hit;
+  meta.entry = m.btb[set][way_hit];
+  unsigned fall = std::min(meta.entry.ft, limit);
+  for (unsigned i = 0; i < 2; i++) {
+    p.slot[i] = meta.entry.slot[i];
+    p.slot[i].valid = meta.entry.slot[i].valid && meta.entry.slot[i].end < fall;
+  }
+  for (unsigned i = 0; i < 2 && !p.taken; i++) {
+    if (!p.slot[i].valid) continue;
+    bool taken = true;
+    if (p.slot[i].kind == kCond) {
+      if (!meta.ctr_known[i] && gap.empty())
+        gap = "unwritten counter of slot " + std::to_string(i) + " read (spec gap)";
+      taken = meta.ctr[i] >= 2;
+    }
+    if (!taken) continue;
+    p.taken = true;
+    p.taken_slot = i;
+    p.end = p.slot[i].end;
+    if (p.slot[i].kind == kRet) {
+      // an entry never pushed since reset holds no defined value, so the design's target is taken
+      p.target = m.ras.known[m.ras.ptr] ? m.ras.entry[m.ras.ptr] : unknown_target & kVaMask;
+    } else {
+      p.target = p.slot[i].target;
+    }
+  }
+  if (!p.taken) {
+    p.end = fall - 1;
+    p.target = (start + 2 * fall) & kVaMask;
+  }
+}
+
+void release_one(Model &m, uint64_t cycle) {
+  unsigned idx = m.commit_ptr;
+  if (!m.predicted[idx]) fail(cycle, idx, m.seen_start[idx], "release", "predicted block", "block without final prediction");
+  m.released.push_back(m.blocks[idx]);
+  m.commit_ptr = (m.commit_ptr + 1) % m.depth;
+  m.inflight--;
+}
+
+void reset_control(Model &m) {
+  for (auto &set : m.btb_valid)
+    for (bool &v : set) v = false;
+  // entries keep their contents through reset, but the design may clear them, so the model stops trusting them
+  m.ras.ptr = 0;
+  for (bool &known : m.ras.known) known = false;
+  m.started = false;
+  m.commit_ptr = 0;
+  m.write_ptr = 0;
+  m.inflight = 0;
+  m.awaiting_s1.clear();
+  m.released.clear();
+  m.writes.clear();
+  std::fill(m.predicted.begin(), m.predicted.end(), false);
+  m.chain_known = m.boot_known;
+  m.chain_start = m.boot_addr;
+  m.halted = false;
+  m.redirect_cycle_valid = false;
+}
+
+}  // namespace
+
+unsigned block_limit(uint64_t start) {
+  unsigned rest = (4096 - (start & 0xfff)) / 2;
+  return std::min(rest, kBlockParcels);
+}
+
+unsigned btb_set(uint64_t start) { return (start >> 1) & (kBtbSets - 1); }
+
+uint32_t btb_tag(uint64_t start) { return (start >> 11) & 0xfffff; }
+
+unsigned bim_index(uint64_t start) { return (start >> 1) & (kBimEntries - 1); }
+
+bool entry_equal(const Entry &a, const Entry &b) {
+  if (a.tag != b.tag || a.ft != b.ft) return false;
+  for (unsigned i = 0; i < 2; i++) {
+    if (a.slot[i].valid != b.slot[i].valid) return false;
+    if (!a.slot[i].valid) continue;
+    if (a.slot[i].kind != b.slot[i].kind || a.slot[i].end != b.slot[i].end ||
+        (a.slot[i].target & kVaMask) != (b.slot[i].target & kVaMask))
+      return false;
+  }
+  return true;
+}
+
+Training train_block(const Block &b) {
+  Training t;
+  const Prediction &p = b.pred;
+  const Meta &m = b.meta;
+  const Redirect &r = b.redirect;
+  bool include = b.has_redirect && r.include;
+  unsigned length = r.rvc ? 1 : 2;
+
+  // last executed parcel
+  int last;
+  if (!b.has_redirect)
+    last = p.end;
+  else if (include)
+    last = int(r.offset + length) - 1;
+  else
+    last = int(r.offset) - 1;
+
+  // working slots with the position they came from, -1 for new
+  struct Work {
+    bool valid;
+    Slot slot;
+    int origin;
+  };
+  Entry e;
+  Work w[2];
+  if (p.hit) {
+    e = m.entry;
+    for (int i = 0; i < 2; i++) w[i] = {e.slot[i].valid, e.slot[i], i};
+  } else {
+    e.tag = btb_tag(b.start);
+    e.ft = 16;
+    for (int i = 0; i < 2; i++) w[i] = {false, Slot(), i};
+  }
+
+  bool cleared = false;
+  bool inserted = false;
+  if (include) {
+    unsigned end = unsigned(last);
+    if (r.kind == kNone) {
+      for (auto &x : w)
+        if (x.valid && x.slot.end == end) {
+          x.valid = false;
+          cleared = true;
+        }
+    } else if (end >= b.limit) {
+      uint64_t first = (b.start + 2 * r.offset) & kVaMask;
+      uint64_t tail = first + 2 * length - 1;
+      bool crosses_page = (first >> 12) != (tail >> 12);
+      if (!crosses_page) {
+        e.ft = r.offset;
+        for (auto &x : w)
+          if (x.valid && x.slot.end >= r.offset) {
+            x.valid = false;
+            cleared = true;
+          }
+      }
+    } else {
+      int match = -1;
+      for (int i = 0; i < 2 && match < 0; i++)
+        if (w[i].valid && w[i].slot.end == end) match = i;
+      bool insert = false;
+      if (match == 0 && r.kind != kCond) {
+        w[0].valid = false;
+        cleared = true;
+        insert = true;
+      } else if (match >= 0) {
+        w[match].slot.kind = r.kind;
+        w[match].slot.target = r.br_target & kVaMask;
+      } else if (r.taken) {
+        insert = true;
+      }
+
+      // insertion by end offset
+      if (insert) {
+        inserted = true;
+        Work fresh{true, Slot{true, r.kind, end, r.br_target & kVaMask}, -1};
+        std::vector<Work> list;
+        for (auto &x : w)
+          if (x.valid) list.push_back(x);
+        list.push_back(fresh);
+        std::stable_sort(list.begin(), list.end(),
+                         [](const Work &a, const Work &c) { return a.slot.end < c.slot.end; });
+        if (list.size() == 3) {
+          int drop = -1;
+          for (int i = 0; i < 3; i++)
+            if (list[i].origin >= 0 && (drop < 0 || list[i].slot.end >= list[drop].slot.end)) drop = i;
+          list.erase(list.begin() + drop);
+        }
+        w[0].valid = false;
+        w[1].valid = false;
+        if (list.size() == 1) {
+          w[list[0].slot.kind == kCond ? 0 : 1] = list[0];
+        } else if (list[0].slot.kind == kCond) {
+          w[0] = list[0];
+          w[1] = list[1];
+        } else {
+          w[1] = list[0];
+        }
+        if (e.ft <= end) e.ft = 16;
+      }
+    }
+  }
+  for (int i = 0; i < 2; i++) {
+    e.slot[i] = w[i].slot;
+    e.slot[i].valid = w[i].valid;
+  }
+
+  // btb write
+  bool differs = !p.hit || !entry_equal(e, m.entry);
+  bool allowed = (include && r.kind != kNone) || cleared;
+  t.btb_we = differs && allowed && (p.hit || inserted);
+  t.btb.set = btb_set(b.start);
+  t.btb.entry = e;
+  if (p.hit) {
+    t.btb.way = m.hit_way;
+  } else {
+    t.btb.way = (b.start >> 11) & 3;
+    for (unsigned way = 0; way < kBtbWays; way++)
+      if (!(m.set_valid >> way & 1)) {
+        t.btb.way = way;
+        break;
+      }
+  }
+
+  // counters
+  t.bim.index = bim_index(b.start);
+  for (int q = 0; q < 2; q++) {
+    if (!w[q].valid || w[q].slot.kind != kCond) continue;
+    int origin = w[q].origin;
+    unsigned end = w[q].slot.end;
+    bool named = include && int(end) == last;
+    bool active = origin >= 0 && p.slot[origin].valid;
+    bool executed = int(end) <= last && (active || named);
+    bool taken;
+    if (named && r.kind == kCond)
+      taken = r.taken;
+    else if (!b.has_redirect && active && p.taken && int(p.taken_slot) == origin)
+      taken = true;
+    else
+      taken = false;
+
+    if (active) {
+      if (!m.ctr_known[origin] && t.spec_error.empty())
+        t.spec_error = "counter of slot " + std::to_string(origin) + " read before it was written";
+      unsigned value = m.ctr[origin];
+      if (executed) value = taken ? std::min(value + 1, 3u) : (value ? value - 1 : 0);
+      t.bim.ctr[q] = value;
+      if (origin != q || value != m.ctr[origin] || !m.ctr_known[origin]) t.bim.we |= 1u << q;
+    } else {
+      t.bim.ctr[q] = executed && taken ? 2 : 1;
+      t.bim.we |= 1u << q;
+    }
+  }
+  return t;
+}
+
+void config(unsigned ftq_depth) {
+  Model &m = model();
+  m.depth = std::max(1u, std::min(ftq_depth, 64u));
+}
+
+void boot(uint64_t addr) {
+  Model &m = model();
+  m.boot_known = true;
+  m.boot_addr = addr & kVaMask;
+  m.chain_known = true;
+  m.chain_start = m.boot_addr;
+}
+
+void commit(uint64_t cycle, unsigned idx, bool last) {
+  Model &m = model();
+  if (!in_flight(m, idx) || !m.predicted[idx]) {
+    fail(cycle, idx, 0, "commit", "entry in flight", "entry " + std::to_string(idx));
+    return;
+  }
+  while (m.commit_ptr != idx) release_one(m, cycle);
+  if (last) release_one(m, cycle);
+}
+
+void redirect(uint64_t cycle, const Redirect &given) {
+  Model &m = model();
+  m.redirect_cycle_valid = true;
+  m.redirect_cycle = cycle;
+  m.stats.redirects++;
+
+  Redirect r = given;
+  r.target &= kVaMask;
+  r.br_target &= kVaMask;
+  if (r.cause != kPredecode) {
+    bool include = r.cause != kException && r.cause != kInterrupt && r.cause != kDebugHalt;
+    check(cycle, r.idx, r.target, "redirect inclusive", include, given.include);
+    r.include = include;
+  }
+  if (r.cause != kMispredict && r.cause != kPredecode) {
+    r.kind = kNone;
+    r.taken = false;
+  }
+
+  // commits of the same cycle go first, so the named entry may already be released
+  bool released = !in_flight(m, r.idx) && !m.released.empty() && m.released.back().idx == r.idx &&
+                  m.commit_ptr == (r.idx + 1) % m.depth;
+  // the redirect that ends a debug halt names the entry that the halt released
+  bool resumed = !released && m.halted && !in_flight(m, r.idx) && m.halt_block.idx == r.idx;
+  if (resumed && !m.released.empty() && m.released.back().idx == r.idx) released = true;
+  if (!released && !resumed && (!in_flight(m, r.idx) || !m.predicted[r.idx])) {
+    fail(cycle, r.idx, r.target, "redirect entry", "predicted entry in flight or the youngest released",
+         "entry " + std::to_string(r.idx));
+    return;
+  }
+  Block &b = released ? m.released.back() : resumed ? m.halt_block : m.blocks[r.idx];
+  b.has_redirect = true;
+  b.redirect = r;
+
+  // cut the ring after the named entry
+  m.inflight = released || resumed ? 0 : (r.idx + m.depth - m.commit_ptr) % m.depth + 1;
+  m.write_ptr = (r.idx + 1) % m.depth;
+  for (unsigned idx : m.awaiting_s1) m.predicted[idx] = false;
+  m.awaiting_s1.clear();
+
+  // return stack repair
+  m.ras.ptr = b.snap_ptr;
+  m.ras.entry[b.snap_ptr] = b.snap_top;
+  m.ras.known[b.snap_ptr] = b.snap_top_known;
+  if (r.include) {
+    uint64_t pc = (b.start + 2 * r.offset) & kVaMask;
+    if (r.kind == kCall || r.kind == kIcall) m.ras.push(pc + (r.rvc ? 2 : 4));
+    if (r.kind == kRet) m.ras.pop();
+  }
+
+  m.chain_known = true;
+  m.chain_start = r.target;
+  m.halted = r.cause == kDebugHalt;
+  if (m.halted) m.halt_block = b;
+
+  // traps release the named entry, everything older has committed
+  if (r.cause == kException || r.cause == kInterrupt || r.cause == kDebugHalt)
+    while (m.inflight) release_one(m, cycle);
+}
+
+void s1(uint64_t cycle, unsigned idx, const Prediction &seen, const Meta &seen_meta) {
+  Model &m = model();
+  if (m.redirect_cycle_valid && m.redirect_cycle == cycle) return;
+  if (m.awaiting_s1.empty() || m.awaiting_s1.front() != idx) {
+    fail(cycle, idx, 0, "s1 index", m.awaiting_s1.empty() ? "no block" : std::to_string(m.awaiting_s1.front()),
+         std::to_string(idx));
+    return;
+  }
+  m.awaiting_s1.pop_front();
+  if (cycle >= 2) apply_landed(m, cycle - 2);
+
+  // chain of block starts
+  Block &b = m.blocks[idx];
+  b = Block();
+  b.idx = idx;
+  uint64_t start = m.chain_known ? m.chain_start : m.seen_start[idx];
+  check(cycle, idx, start, "block start", start, m.seen_start[idx]);
+  b.start = start;
+  b.limit = block_limit(start);
+
+  // snapshot before the block's own update
+  b.snap_ptr = m.ras.ptr;
+  b.snap_top = m.ras.entry[m.ras.ptr];
+  b.snap_top_known = m.ras.known[m.ras.ptr];
+  check(cycle, idx, start, "s0_snap.ras_ptr", b.snap_ptr, m.seen_ptr[idx]);
+  if (b.snap_top_known) check(cycle, idx, start, "s0_snap.ras_top", b.snap_top, m.seen_top[idx] & kVaMask);
+  m.stats.snapshots++;
+
+  // lookup
+  std::string gap;
+  lookup(m, start, seen.target, b.pred, b.meta, gap);
+  if (!gap.empty()) fail(cycle, idx, start, "model", "written counter", gap);
+  Prediction &p = b.pred;
+  Meta &meta = b.meta;
+
+  // compare
+  m.context = describe(p, meta);
+  check(cycle, idx, start, "s1_pred.btb_hit", p.hit, seen.hit);
+  check(cycle, idx, start, "s1_pred.taken", p.taken, seen.taken);
+  check(cycle, idx, start, "s1_pred.end_off", p.end, seen.end);
+  if (p.taken) check(cycle, idx, start, "s1_pred.taken_slot", p.taken_slot, seen.taken_slot);
+  check(cycle, idx, start, "s1_pred.target", p.target, seen.target & kVaMask);
+  check_slot(cycle, idx, start, "s1_pred.slot0", p.slot[0], seen.slot[0]);
+  check_slot(cycle, idx, start, "s1_pred.slot1", p.slot[1], seen.slot[1]);
+  check(cycle, idx, start, "s1_meta.set_valid", meta.set_valid, seen_meta.set_valid);
+  if (p.hit) {
+    check(cycle, idx, start, "s1_meta.hit_way", meta.hit_way, seen_meta.hit_way);
+    check_entry(cycle, idx, start, "s1_meta.entry", meta.entry, seen_meta.entry);
+    for (unsigned q = 0; q < 2; q++)
+      if (p.slot[q].valid && p.slot[q].kind == kCond)
+        check(cycle, idx, start, "s1_meta.bim_ctr" + std::to_string(q), meta.ctr[q], seen_meta.ctr[q]);
+  }
+  m.context.clear();
+  m.stats.predictions++;
+
+  // return stack update by the taken slot
+  if (p.taken) {
+    unsigned kind = p.slot[p.taken_slot].kind;
+    if (kind == kCall || kind == kIcall) m.ras.push(start + 2 * (p.end + 1));
+    if (kind == kRet) m.ras.pop();
+  }
+  m.predicted[idx] = true;
+  m.chain_known = true;
+  m.chain_start = p.target;
+}
+
+void s0(uint64_t cycle, unsigned idx, uint64_t start, unsigned snap_ptr, uint64_t snap_top, bool override) {
+  Model &m = model();
+  if (override) return;
+  if (m.redirect_cycle_valid && m.redirect_cycle == cycle) return;
+  if (m.halted) {
+    fail(cycle, idx, start, "s0 write", "none after a debug halt", "block written");
+    return;
+  }
+  if (!m.started) {
+    m.started = true;
+    m.commit_ptr = idx % m.depth;
+    m.write_ptr = idx % m.depth;
+  }
+  if (!check(cycle, idx, start, "s0_idx", m.write_ptr, idx)) return;
+  if (m.inflight >= m.depth) {
+    fail(cycle, idx, start, "s0 write", "room in the FTQ", "write into a full FTQ");
+    return;
+  }
+  m.seen_start[idx] = start & kVaMask;
+  m.seen_ptr[idx] = snap_ptr;
+  m.seen_top[idx] = snap_top;
+  m.predicted[idx] = false;
+  m.blocks[idx] = Block();
+  m.awaiting_s1.push_back(idx);
+  m.write_ptr = (m.write_ptr + 1) % m.depth;
+  m.inflight++;
+}
+
+void train(uint64_t cycle, unsigned idx, uint64_t start) {
+  Model &m = model();
+  if (m.released.empty()) {
+    fail(cycle, idx, start, "training step", "released entry", "entry " + std::to_string(idx) + " not released");
+    return;
+  }
+  Block b = m.released.front();
+  m.released.pop_front();
+  if (!check(cycle, idx, b.start, "tr_idx", b.idx, idx)) return;
+  check(cycle, idx, b.start, "tr_entry.start", b.start, start & kVaMask);
+
+  PendingWrite w;
+  w.land = cycle + 2;
+  w.idx = idx;
+  w.start = b.start;
+  w.t = train_block(b);
+  if (!w.t.spec_error.empty()) fail(cycle, idx, b.start, "model", "defined counter", w.t.spec_error + " (spec gap)");
+  if (!w.t.btb_we && !w.t.bim.we) m.stats.silent_trainings++;
+  m.writes.push_back(w);
+  m.trained = b;
+  m.have_trained = true;
+  m.stats.trainings++;
+}
+
+void btb_write(uint64_t cycle, const BtbWrite &seen) {
+  Model &m = model();
+  for (auto &w : m.writes) {
+    if (w.land != cycle) continue;
+    if (!w.t.btb_we) break;
+    w.btb_seen = true;
+    check(cycle, w.idx, w.start, "btb_set", w.t.btb.set, seen.set);
+    check(cycle, w.idx, w.start, "btb_way", w.t.btb.way, seen.way);
+    check_entry(cycle, w.idx, w.start, "btb_entry", w.t.btb.entry, seen.entry);
+    m.stats.btb_writes++;
+    return;
+  }
+  fail(cycle, -1, 0, "btb_we", "no write", "write to set " + std::to_string(seen.set) + " way " +
+                                                 std::to_string(seen.way));
+}
+
+void bim_write(uint64_t cycle, const BimWrite &seen) {
+  Model &m = model();
+  for (auto &w : m.writes) {
+    if (w.land != cycle) continue;
+    if (!w.t.bim.we) break;
+    w.bim_seen = true;
+    check(cycle, w.idx, w.start, "bim_we", w.t.bim.we, seen.we);
+    check(cycle, w.idx, w.start, "bim_idx", w.t.bim.index, seen.index);
+    for (unsigned q = 0; q < 2; q++)
+      if (w.t.bim.we >> q & 1)
+        check(cycle, w.idx, w.start, "bim_ctr" + std::to_string(q), w.t.bim.ctr[q], seen.ctr[q]);
+    m.stats.bim_writes++;
+    return;
+  }
+  fail(cycle, -1, 0, "bim_we", "no write", "write mask " + std::to_string(seen.we) + " index " +
+                                                 std::to_string(seen.index));
+}
+
+void cycle_end(uint64_t cycle) {
+  Model &m = model();
+  for (auto &w : m.writes) {
+    if (w.land != cycle) continue;
+    if (w.t.btb_we && !w.btb_seen)
+      fail(cycle, w.idx, w.start, "btb_we", "write to set " + std::to_string(w.t.btb.set) + " way " +
+                                                std::to_string(w.t.btb.way), "no write");
+    if (w.t.bim.we && !w.bim_seen)
+      fail(cycle, w.idx, w.start, "bim_we", "write mask " + std::to_string(w.t.bim.we), "no write");
+  }
+  apply_landed(m, cycle);
+}
+
+bool preview_s1(uint64_t cycle, unsigned &idx, uint64_t &start, Prediction &p, Meta &meta) {
+  Model &m = model();
+  if (m.awaiting_s1.empty()) return false;
+  if (cycle >= 2) apply_landed(m, cycle - 2);
+  idx = m.awaiting_s1.front();
+  start = m.chain_known ? m.chain_start : m.seen_start[idx];
+  std::string gap;
+  lookup(m, start, 0, p, meta, gap);
+  return true;
+}
+
+bool preview_write(uint64_t cycle, Training &t) {
+  for (const auto &w : model().writes)
+    if (w.land == cycle) {
+      t = w.t;
+      return true;
+    }
+  return false;
+}
+
+uint64_t next_start() { return model().chain_start; }
+
+unsigned ras_pointer() { return model().ras.ptr; }
+
+uint64_t ras_entry(unsigned i) { return model().ras.entry[i % kRasEntries]; }
+
+const Block *last_trained() { return model().have_trained ? &model().trained : nullptr; }
+
+}  // namespace pred_model
+
+void pred_model_reset() {
+  pred_model::Model &m = pred_model::model();
+  pred_model::reset_control(m);
+}
+
+bool pred_model_ok() { return pred_model::model().ok; }
+
+std::string pred_model_error() { return pred_model::model().error; }
+
+void pred_model_stats(FILE *out) {
+  const pred_model::Stats &s = pred_model::model().stats;
+  fprintf(out, "pred_model: predictions checked %" PRIu64 ", snapshots checked %" PRIu64 ", redirects %" PRIu64
+               "\n",
+          s.predictions, s.snapshots, s.redirects);
+  fprintf(out, "pred_model: training steps %" PRIu64 " (%" PRIu64 " without writes), btb writes checked %" PRIu64
+               ", counter writes checked %" PRIu64 "\n",
+          s.trainings, s.silent_trainings, s.btb_writes, s.bim_writes);
+}
+
+// dpi entry points for nfe_pred_monitor
+extern "C" {
+
+void nfe_pred_dpi_config(uint32_t ftq_depth) { pred_model::config(ftq_depth); }
+
+void nfe_pred_dpi_reset(uint64_t boot_addr) {
+  pred_model::boot(boot_addr);
+  pred_model_reset();
+}
+
+void nfe_pred_dpi_commit(uint64_t cycle, uint32_t idx, uint8_t last) { pred_model::commit(cycle, idx, last); }
+
+void nfe_pred_dpi_redirect(uint64_t cycle, uint32_t cause, uint32_t idx, uint32_t offset, uint64_t target,
+                           uint8_t inclusive, uint32_t kind, uint8_t taken, uint8_t rvc, uint64_t br_target) {
+  pred_model::Redirect r;
+  r.cause = cause;
+  r.idx = idx;
+  r.offset = offset;
+  r.target = target;
+  r.include = inclusive;
+  r.kind = kind;
+  r.taken = taken;
+  r.rvc = rvc;
+  r.br_target = br_target;
+  pred_model::redirect(cycle, r);
+}
+
+static pred_model::Slot make_slot(uint8_t v, uint32_t kind, uint32_t end, uint64_t target) {
+  pred_model::Slot s;
+  s.valid = v;
+  s.kind = kind;
+  s.end = end;
+  s.target = target;
+  return s;
+}
+
+void nfe_pred_dpi_s1(uint64_t cycle, uint32_t idx, uint32_t end, uint8_t taken, uint32_t taken_slot,
+                     uint64_t target, uint8_t hit, uint8_t p0_v, uint32_t p0_kind, uint32_t p0_end,
+                     uint64_t p0_target, uint8_t p1_v, uint32_t p1_kind, uint32_t p1_end, uint64_t p1_target,
+                     uint32_t hit_way, uint32_t set_valid, uint32_t tag, uint32_t ft, uint8_t e0_v,
+                     uint32_t e0_kind, uint32_t e0_end, uint64_t e0_target, uint8_t e1_v, uint32_t e1_kind,
+                     uint32_t e1_end, uint64_t e1_target, uint32_t ctr0, uint32_t ctr1) {
+  pred_model::Prediction p;
+  p.end = end;
+  p.taken = taken;
+  p.taken_slot = taken_slot;
+  p.target = target;
+  p.hit = hit;
+  p.slot[0] = make_slot(p0_v, p0_kind, p0_end, p0_target);
+  p.slot[1] = make_slot(p1_v, p1_kind, p1_end, p1_target);
+  pred_model::Meta m;
+  m.hit_way = hit_way;
+  m.set_valid = set_valid;
+  m.entry.tag = tag;
+  m.entry.ft = ft;
+  m.entry.slot[0] = make_slot(e0_v, e0_kind, e0_end, e0_target);
+  m.entry.slot[1] = make_slot(e1_v, e1_kind, e1_end, e1_target);
+  m.ctr[0] = ctr0;
+  m.ctr[1] = ctr1;
+  pred_model::s1(cycle, idx, p, m);
+}
+
+void nfe_pred_dpi_s0(uint64_t cycle, uint32_t idx, uint64_t start, uint32_t snap_ptr, uint64_t snap_top,
+                     uint8_t override) {
+  pred_model::s0(cycle, idx, start, snap_ptr, snap_top, override);
+}
+
+void nfe_pred_dpi_train(uint64_t cycle, uint32_t idx, uint64_t start) { pred_model::train(cycle, idx, start); }
+
+void nfe_pred_dpi_btb_write(uint64_t cycle, uint32_t set, uint32_t way, uint32_t tag, uint32_t ft, uint8_t e0_v,
+                            uint32_t e0_kind, uint32_t e0_end, uint64_t e0_target, uint8_t e1_v, uint32_t e1_kind,
+                            uint32_t e1_end, uint64_t e1_target) {
+  pred_model::BtbWrite w;
+  w.set = set;
+  w.way = way;
+  w.entry.tag = tag;
+  w.entry.ft = ft;
+  w.entry.slot[0] = make_slot(e0_v, e0_kind, e0_end, e0_target);
+  w.entry.slot[1] = make_slot(e1_v, e1_kind, e1_end, e1_target);
+  pred_model::btb_write(cycle, w);
+}
+
+void nfe_pred_dpi_bim_write(uint64_t cycle, uint32_t we, uint32_t index, uint32_t ctr0, uint32_t ctr1) {
+  pred_model::BimWrite w;
+  w.we = we;
+  w.index = index;
+  w.ctr[0] = ctr0;
+  w.ctr[1] = ctr1;
+  pred_model::bim_write(cycle, w);
+}
+
+void nfe_pred_dpi_cycle_end(uint64_t cycle) { pred_model::cycle_end(cycle); }
+}
