@@ -162,8 +162,9 @@ which tells the front end that a predicted branch does not exist.
 The redirect is registered on arrival. Micro-ops presented in the cycle in which
 ``redirect_valid_i`` is high are younger than the named instruction and must be
 dropped by the back end. From the next cycle on, no micro-op of the old path is
-presented. A debug halt stops prediction and fetch until the next redirect of
-any cause, which restarts fetch at its target.
+presented. A debug halt stops prediction and fetch until the next redirect. The
+redirect that ends the halt names the same instruction as the halt, with cause
+interrupt, and restarts fetch at its target.
 
 Every cause repairs the front end in the same way. The FTQ entry is cut after
 the named instruction (includes) or before it (excludes), every younger entry is
@@ -188,7 +189,9 @@ be packed. The back end sets ``commit_last_i`` on a micro-op that was delivered
 with ``uop_last_o`` set, and on the named instruction of a mispredict,
 FENCE.I, SFENCE.VMA or context-change redirect. The front end releases an entry
 when a flagged micro-op of it commits, when a micro-op of a younger entry
-commits, or when an exception, interrupt or debug-halt redirect names it. The
+commits, or when an exception or interrupt redirect names it. A debug halt
+keeps the entry it names until the redirect that ends the halt names it again.
+The
 FTQ has room for ``FTQ_DEPTH`` entries between the oldest unreleased entry and
 the prediction point, so a back end that never commits stops prediction once
 the FTQ is full.
@@ -541,15 +544,18 @@ is inserted.
 Each cond slot of E' has a counter written in the bimodal table of its slot
 at the index of S when its value changes:
 
-- a slot that was active in P at the same slot position starts from its counter
-  in M. Executed, it moves one step toward its direction, saturating at 0 and 3.
-- a slot that was active in P at the other position starts from that counter,
-  moves in the same way, and is always written.
-- a slot that is new, or was not active in P, gets 2 when it executed taken, and
-  1 otherwise. It is always written.
+- a slot that was an active cond slot in P at the same slot position, with the
+  same end offset, starts from its counter in M. Executed, it moves one step
+  toward its direction, saturating at 0 and 3.
+- a slot that was an active cond slot in P at the other position, with the same
+  end offset, starts from that counter, moves in the same way, and is always
+  written.
+- any other cond slot (new, changed in kind, or not active in P) gets 2 when it
+  executed taken, and 1 otherwise. It is always written.
 
-A counter is written only in the cycle in which the entry's BTB write would
-be made, and both tables and the BTB entry are written together.
+Counters are written in the same cycle as the entry's BTB write, two cycles
+after the training step, whether or not the BTB entry itself is written.
+Cleared, invalid and dropped slots are written as all zeros.
 
 Observation points
 ------------------

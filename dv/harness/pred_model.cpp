@@ -73,7 +73,6 @@ struct Model {
   bool chain_known = false;
   uint64_t chain_start = 0;
   bool halted = false;
-  Block halt_block;
   bool redirect_cycle_valid = false;
   uint64_t redirect_cycle = 0;
 
@@ -411,7 +410,7 @@ Training train_block(const Block &b) {
     int origin = w[q].origin;
     unsigned end = w[q].slot.end;
     bool named = include && int(end) == last;
-    bool active = origin >= 0 && p.slot[origin].valid;
+    bool active = origin >= 0 && p.slot[origin].valid && p.slot[origin].kind == kCond;
     bool executed = int(end) <= last && (active || named);
     bool taken;
     if (named && r.kind == kCond)
@@ -481,20 +480,17 @@ void redirect(uint64_t cycle, const Redirect &given) {
   // commits of the same cycle go first, so the named entry may already be released
   bool released = !in_flight(m, r.idx) && !m.released.empty() && m.released.back().idx == r.idx &&
                   m.commit_ptr == (r.idx + 1) % m.depth;
-  // the redirect that ends a debug halt names the entry that the halt released
-  bool resumed = !released && m.halted && !in_flight(m, r.idx) && m.halt_block.idx == r.idx;
-  if (resumed && !m.released.empty() && m.released.back().idx == r.idx) released = true;
-  if (!released && !resumed && (!in_flight(m, r.idx) || !m.predicted[r.idx])) {
+  if (!released && (!in_flight(m, r.idx) || !m.predicted[r.idx])) {
     fail(cycle, r.idx, r.target, "redirect entry", "predicted entry in flight or the youngest released",
          "entry " + std::to_string(r.idx));
     return;
   }
-  Block &b = released ? m.released.back() : resumed ? m.halt_block : m.blocks[r.idx];
+  Block &b = released ? m.released.back() : m.blocks[r.idx];
   b.has_redirect = true;
   b.redirect = r;
 
   // cut the ring after the named entry
-  m.inflight = released || resumed ? 0 : (r.idx + m.depth - m.commit_ptr) % m.depth + 1;
+  m.inflight = released ? 0 : (r.idx + m.depth - m.commit_ptr) % m.depth + 1;
   m.write_ptr = (r.idx + 1) % m.depth;
   for (unsigned idx : m.awaiting_s1) m.predicted[idx] = false;
   m.awaiting_s1.clear();
@@ -512,10 +508,10 @@ void redirect(uint64_t cycle, const Redirect &given) {
   m.chain_known = true;
   m.chain_start = r.target;
   m.halted = r.cause == kDebugHalt;
-  if (m.halted) m.halt_block = b;
 
-  // traps release the named entry, everything older has committed
-  if (r.cause == kException || r.cause == kInterrupt || r.cause == kDebugHalt)
+  // exceptions and interrupts release the named entry, everything older has committed; the entry
+  // that a debug halt names stays until the redirect that ends the halt names it again
+  if (r.cause == kException || r.cause == kInterrupt)
     while (m.inflight) release_one(m, cycle);
 }
 

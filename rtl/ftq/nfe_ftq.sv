@@ -101,7 +101,8 @@ module nfe_ftq
   // redirect target entry and truncation
   assign redirect_ptr = ptr_of(redirect.ftq_idx, train_q);
   assign restart_ptr = ptr_inc(redirect_ptr);
-  assign trap = redirect.valid && (redirect.cause inside {CAUSE_EXCEPTION, CAUSE_INTERRUPT, CAUSE_DEBUG_HALT});
+  // a debug halt keeps its entry, which the redirect that ends the halt names again
+  assign trap = redirect.valid && (redirect.cause inside {CAUSE_EXCEPTION, CAUSE_INTERRUPT});
 
   always_comb begin
     if (redirect.inclusive) begin
@@ -173,10 +174,11 @@ module nfe_ftq
   assign prefetch_adv = (fetch.pf_take && fetch.pf_valid) || (fetch_adv && prefetch_q == fetch_q);
 
   // read ports
+  // an s1 rewrite is bypassed, so a block whose end moves in the cycle it is read still gets its tail
   assign rd_icache.start = start_q[rd_icache.idx];
-  assign rd_icache.pred = pred_q[rd_icache.idx];
+  assign rd_icache.pred = (bpu.s1_wr && bpu.s1_idx == rd_icache.idx) ? bpu.s1_pred : pred_q[rd_icache.idx];
   assign rd_align.start = start_q[rd_align.idx];
-  assign rd_align.pred = pred_q[rd_align.idx];
+  assign rd_align.pred = (bpu.s1_wr && bpu.s1_idx == rd_align.idx) ? bpu.s1_pred : pred_q[rd_align.idx];
 
   assign bpu.repair_start = start_q[redirect.ftq_idx];
   assign bpu.repair_pred = pred_q[redirect.ftq_idx];
