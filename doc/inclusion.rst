@@ -1,0 +1,357 @@
+Micro-op cache inclusion
+========================
+
+The micro-op cache (nfe_uoc) is kept a subset of the I-cache. Every UOC
+window names the I-cache set and way of each line its bytes came from, and
+every event that removes a line from the I-cache removes the windows that name
+it in the same cycle. Builds are checked against the same events from the
+cycle of their I-cache read to the cycle of their last line write. Two Murphi
+models check these rules at the smallest size at which requests collide. This
+chapter gives the rules that the RTL must follow, what the models cover, and
+the cases they found.
+
+Invalidation rules
+------------------
+
+An I-cache line is named by its set and way. A window names the line of its
+first byte, and also the next line when its last micro-op has bytes there.
+The table gives the effect of each event in the cycle in which it happens.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 25 20 15
+
+   * - Event
+     - I-cache
+     - UOC windows
+     - Builds in flight
+     - Fill buffers
+   * - fill install into a valid way
+     - old line replaced
+     - every window naming the old line is invalidated
+     - every build naming the old line is dropped
+     - buffer freed
+   * - I-cache tag or data parity error
+     - line invalidated
+     - every window naming the line is invalidated
+     - every build naming the line is dropped
+     - no change
+   * - FENCE.I
+     - every valid bit cleared
+     - every window invalidated
+     - every build dropped
+     - busy buffers marked discard, kept busy
+   * - SFENCE.VMA
+     - no change
+     - windows whose ASID matches and whose address lies in the fenced page at the window's page level
+     - every build dropped
+     - no change
+   * - UOC tag or data parity error
+     - no change
+     - that window invalidated
+     - no change
+     - no change
+   * - redirect of any cause
+     - no change
+     - no change
+     - every build dropped
+     - no change
+
+A fill install into an invalid way reports nothing. An SFENCE.VMA without an
+address matches every address, and one without an ASID matches every ASID, as
+the privileged architecture defines.
+
+A busy fill buffer is never freed by FENCE.I. It keeps its AXI ID until the
+last R beat arrives and then installs nothing. A miss to the same line after
+the fence does not wait for a discarded buffer and may take another one. A
+fill issued in the cycle of a FENCE.I is also marked discard.
+
+Builds
+------
+
+A build records, at its I-cache read in cycle 2, the set and way of the line
+that holds the block's first byte. A block that crosses a line reads its tail
+in the next cycle, and that read records the set and way of the next line when
+the window's last micro-op has bytes in it. This is the case for a 32-bit
+instruction that starts in the last parcel of the line and for a fused LUI or
+AUIPC and ADDI pair whose ADDI lies in the next line. A window never holds an
+instruction that crosses a 4 KiB boundary. It ends before that instruction,
+which is decoded through the decode path every time.
+
+Every invalidation report is compared with every recorded way of every build
+in flight, in the fetch stage, in each decode stage and in the build buffer. A
+match drops the build, and the block still flows to the micro-op queue through
+the decode path. A dropped build writes no further UOC line. A line that it
+wrote before the report names every I-cache line its bytes came from, so the
+same report removes it when needed.
+
+A build write into a window that already holds a chain (an append, or a
+rebuild of a decoded fall-through block) names the same I-cache way as the
+chain. This follows from the rules above and needs no check in the RTL, but
+the models check it.
+
+A UOC lookup hits only when the block's final end is a micro-op boundary of
+the chain. A block that ends between the LUI and the ADDI of a cached fused
+pair therefore misses.
+
+Same-cycle ordering
+-------------------
+
+The tags and valid bits of both caches are flops, so every lookup and compare
+in a cycle sees the values from the start of the cycle. The table gives the
+outcome when two requests meet on one line, way or macro in one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests in the same cycle
+     - Outcome
+   * - report of way w and the fetch I-cache read that hits way w
+     - the read's record is dropped at once, and the block is decoded but not built
+   * - fill write into way w and the fetch read of way w
+     - the fill write wins and the read is replayed in the next cycle
+   * - report of way w and a build line write that names way w
+     - the write is suppressed, or the valid clear wins over the valid set
+   * - FENCE.I or SFENCE.VMA and a build line write
+     - the fence wins and nothing is written
+   * - FENCE.I and a fill install
+     - the install is discarded
+   * - build line write into UOC way u and a tag compare that matches way u
+     - the compare does not hit way u and the block goes down the decode path
+   * - build line write into UOC way u and the data read of a hit on way u
+     - the data read keeps the macro and the write waits one cycle
+   * - report that invalidates a window after its tag compare has hit
+     - the hit completes, because replacement and parity leave memory unchanged
+   * - FENCE.I or SFENCE.VMA after a tag compare has hit
+     - the redirect flushes the hit before it reaches the queue
+
+The inclusion property is therefore stated at the tag compare. A window that
+hits names a valid I-cache line with the same contents, and a micro-op that
+reaches the queue was read from such a window.
+
+Models
+------
+
+Both models are in dv/model and are run by ``make model``, which calls
+dv/model/run.sh. The script builds each model with rumur, compiles the
+verifier with ``cc -O2 -mcx16``, runs it, and fails unless the verifier
+exits with status 0 and reports that no error was found.
+
+The message model (nfe_incl_msg.m) treats every event as one atomic step in
+any order. The pipeline model (nfe_incl_pipe.m) is clocked. One rule is one
+cycle, and its parameters are the inputs of that cycle: at most one I-cache
+event (install of either line into either way, or a parity error), one
+control event (redirect, FENCE.I or SFENCE.VMA) or a new block, a queue-full
+hold, and the UOC replacement choice. Stores are separate steps in both
+models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Item
+     - nfe_incl_msg
+     - nfe_incl_pipe
+   * - I-cache
+     - 1 set, 2 ways
+     - 1 set, 2 ways
+   * - memory
+     - 2 adjacent lines
+     - 2 adjacent lines in one page
+   * - UOC
+     - 1 set, 2 ways, one record per window
+     - 1 set, 2 ways, tags and data separate
+   * - translation
+     - 2 ASIDs, one mapping both lines in one 4 KiB page, one with a page boundary between them
+     - 1 ASID, SFENCE.VMA of everything
+   * - fill buffers
+     - 2, with AXI request and response messages
+     - none, an install is one input
+   * - builds
+     - 1 in flight, 1 or 2 line writes
+     - fetch stage, 2 decode stages, build buffer with 2 line writes
+   * - lookups
+     - atomic, with a block end inside a fused pair
+     - tag compare, then data read one cycle later
+
+Ghost state gives each copy of a line (I-cache line, fill data, window, build)
+a contents version and each window and build a translation epoch. Both are
+relative. A store sets the version of every existing copy of its line to old,
+and an SFENCE.VMA sets the epoch of every copy it covers to fenced. One store
+per line is allowed between two FENCE.I, which keeps a one-bit version exact.
+Scalarsets make the ways and fill buffers symmetric.
+
+Both models check these properties:
+
+* every valid window names valid I-cache lines holding the same contents
+  version (inclusion)
+* no valid window carries a fenced translation epoch
+* every build in flight still names valid lines of its own contents and epoch
+* the I-cache holds no old contents once no store is waiting for a FENCE.I
+* a lookup never delivers a window that is old or fenced, nor (pipeline
+  model) the micro-ops of another window
+* one chain per window, and (message model) no window crosses a page
+* from every state the fill buffers and the build drain (message model), and
+  the fetch stage, decode stages and build buffer drain (pipeline model),
+  checked as rumur liveness properties, with rumur's default deadlock check
+
+The models leave out the following:
+
+* more than one set in either cache, and UOC sets that differ from I-cache
+  sets
+* chains longer than two line writes, and the even and odd UOC banks
+* synonyms within one ASID, global mappings, and the page level as a separate
+  field (the level follows from the ASID in the message model)
+* the ITLB, PMP and permission faults, and fetch faults on a second page
+* two I-cache reports in one cycle (the RTL must accept both and OR their
+  matches)
+* in the pipeline model, fill buffers and stale fills (the message model
+  covers them), SFENCE.VMA by address or ASID, UOC parity errors, and the
+  align and decode 1 and 2 stages as separate stages
+* the order of micro-ops in the queue and the stream and build mode switch
+  of the straddling-instruction rule, which are checked by the top-level
+  tests
+
+The pipeline model was first written with all four decode stages. Without its
+liveness property it passed 6.5 million states in 600 s without finishing, so
+the align and decode stages were folded into one. Every decode stage carries
+the same record and applies the same drop check, so the folded model still
+has a build in each of the fetch stage, two decode stages and the build
+buffer at once.
+
+Results
+-------
+
+Measured by ``make model`` (dv/model/run.sh) with 8 threads. Times are wall
+clock for the verifier alone. The whole target, with rumur and the C
+compiler, takes under two minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - nfe_incl_msg
+     - 51,929
+     - 1,087,088
+     - 5 s
+     - no error
+   * - nfe_incl_pipe
+     - 80,008
+     - 6,386,157
+     - 68 s
+     - no error
+
+Decisions
+---------
+
+These points are not fixed by the architecture. The models were written with
+the choice given, and the RTL must follow it.
+
+* A report is compared with the record that the fetch read makes in the same
+  cycle, not only with registered records.
+* A window whose last instruction or fused pair reaches into the next line
+  records that line's way at the tail read, and the tail read is compared with
+  reports in its own cycle as well.
+* A report and a build line write to the same window in one cycle leave the
+  window invalid.
+* FENCE.I keeps busy fill buffers busy until their last beat, and a fill
+  issued in the fence cycle is discarded.
+* A miss waits for a busy buffer of its line only while that buffer is not
+  marked discard.
+* A redirect of any cause drops every build, including the build buffer. The
+  models show that inclusion does not need this for a plain redirect, but it
+  removes partial windows of truncated blocks.
+* A tag compare ignores a UOC way that the build buffer writes in the same
+  cycle.
+* A stream data read keeps its UOC macro over a build write, which waits one
+  cycle.
+* An invalidation after the tag compare does not cancel the hit. Only fences
+  and redirects do.
+* A block that the build buffer cannot take, because the buffer is still
+  writing, is delivered but not built. The decode path never stalls for the
+  build buffer.
+* The queue-space check for the stream path is made at the tag compare, so a
+  hit never stalls between the compare and the queue write.
+* The UOC replacement may take a valid way while another is free. The models
+  allow either, so the RTL may use any policy.
+* A build that finds a chain of its window writes into that chain's way.
+
+Counterexamples
+---------------
+
+Each rule above was checked for need by weakening it in a copy of a model.
+Every weakening in the table gave a counterexample, and each one is a test
+case for the UOC test plan. The trace column gives the shortest trace that
+rumur printed, with unrelated steps left out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Test case
+     - Rule weakened
+     - Sequence and expected result
+   * - uoc_incl_cross_line_evict
+     - report ignores a window's second way
+     - Build a window of line A whose last 32-bit instruction crosses into line B, then raise a parity error on line B. The window must be invalid, and the next block at that window must miss.
+   * - uoc_incl_cross_line_build_drop
+     - build ignores its second way
+     - Start a build of a window that crosses from line A into line B, and invalidate line B before the build's last write. No window is written.
+   * - uoc_incl_page_cross_window
+     - page-crossing instruction kept in a window
+     - Line A is the last line of a 4 KiB page. Run a block whose last 32-bit instruction crosses into the next page, then SFENCE.VMA by an address in the second page. The window must end before that instruction, so no micro-op of it is streamed after the fence.
+   * - uoc_incl_sfence_page_other_line
+     - SFENCE.VMA matched by line, not by page
+     - Build a window of line A, then SFENCE.VMA by an address in line B of the same page. The window must be invalid.
+   * - uoc_incl_build_parity_drop
+     - build not dropped by a report
+     - Read line A for a build, raise a parity error on line A before the build writes. No window is written, and the next block at that window misses.
+   * - uoc_incl_fence_i_during_build
+     - FENCE.I keeps the build
+     - Store into line A, start a build of line A, then FENCE.I before the build writes. No window is written, and the block after the fence delivers the new bytes.
+   * - uoc_incl_sfence_during_build
+     - SFENCE.VMA keeps the build
+     - Start a build, SFENCE.VMA before its write. No window is written.
+   * - icache_fence_i_fill_in_flight
+     - FENCE.I frees busy fill buffers
+     - Issue a fill, FENCE.I before its R beats, then miss on another line. The new miss must not take the old buffer's ID, and the old response installs nothing.
+   * - icache_fence_i_discards_fill
+     - FENCE.I keeps fills in flight
+     - Issue a fill of line A, store into line A, FENCE.I, then let the fill return with the old bytes. Nothing is installed, and the next fetch of line A misses and returns the new bytes.
+   * - uoc_fused_pair_block_end
+     - lookup hits a chain cut inside a fused pair
+     - Cache a window that ends in a LUI and ADDI pair, then fetch a block that ends between them. The block must miss.
+   * - uoc_build_report_in_read_cycle
+     - report ignores the record made in its own cycle
+     - Raise a parity error on way w in the same cycle as the fetch read of way w for a missing block. The block is decoded, and no window names way w.
+   * - uoc_build_report_in_tail_read_cycle
+     - same, for the tail read
+     - Fetch a block that crosses from line A into line B, and invalidate line B in the cycle of the tail read. No window is written.
+   * - uoc_build_report_while_tail_waits
+     - fetch-stage record not compared
+     - Fetch a block that crosses into a line that misses. While the tail waits for its fill, invalidate line A. No window is written.
+   * - uoc_build_tail_way_in_decode
+     - decode stages ignore the second way
+     - While a crossing build is in decode, invalidate its second line. No window is written.
+   * - uoc_build_report_meets_write
+     - a build line write wins over a report in the same cycle
+     - Replace line A in the cycle in which the build buffer writes a window of line A. The window must be invalid after that cycle.
+   * - uoc_fence_drops_build_buffer
+     - FENCE.I or SFENCE.VMA keeps the build buffer
+     - FENCE.I while the build buffer holds a window between its two line writes. No line is written after the fence.
+   * - uoc_evict_meets_tag_compare
+     - tag compare hits a way written in the same cycle
+     - Have the build buffer evict the window of line A in the cycle in which a block of line A compares tags. The block must not stream the new window's micro-ops.
+
+Three weakenings gave no counterexample at these sizes. Replaying a fetch read
+that meets a fill write into its way is not needed for inclusion, because the
+report of that install already drops the build. A plain redirect that keeps
+the build buffer is safe. An install that finds its line already present
+cannot happen in the message model, because a miss never issues while a live
+buffer holds its line. The RTL keeps all three rules, which the architecture
+states for other reasons.
