@@ -58,9 +58,9 @@ module nfe_uopq_chk
     return total;
   endfunction
 
-  function automatic logic [SPAN_W-1:0] parcels(uop_t op);
-    if (op.fused) return SPAN_W'(4);
-    return op.rvc ? SPAN_W'(1) : SPAN_W'(2);
+  function automatic logic [SPAN_W-1:0] parcels(logic fused, logic rvc);
+    if (fused) return SPAN_W'(4);
+    return rvc ? SPAN_W'(1) : SPAN_W'(2);
   endfunction
 
   assign dec_take = dec_valid_i && dec_ready_i;
@@ -108,7 +108,7 @@ module nfe_uopq_chk
         run_valid = 1'b1;
         run_last  = uop_i[slot].last;
         run_idx   = uop_i[slot].ftq_idx;
-        run_next  = SPAN_W'(uop_i[slot].offset) + parcels(uop_i[slot]);
+        run_next  = SPAN_W'(uop_i[slot].offset) + parcels(uop_i[slot].fused, uop_i[slot].rvc);
       end
     end
   end

@@ -23,6 +23,8 @@ module nfe_sklansky_add #(
   assign gen[0]   = a_i & b_i;
   assign prop[0]  = half_sum;
 
+  // exact form of the Sklansky adder in Section 3.2.2 of "Approximate CPU Design for IoT
+  // End-Devices with Learning Capabilities", so every cell is kept
   // prefix tree, each level joins the upper half of every 2^(level+1) block to its lower half
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
     for (genvar column = 0; column < WIDTH; column++) begin : g_column

@@ -23,7 +23,7 @@ module nfe_uopq
   localparam int unsigned IN_COUNT_W = $clog2(UOPQ_IN_W + 1);
   localparam int unsigned SUM_W = PTR_W + 1;
 
-  uop_t entry_q[UOPQ_DEPTH];
+  uop_t [UOPQ_DEPTH-1:0] entry_q;
   logic [PTR_W-1:0] head_q;
   logic [PTR_W-1:0] tail_q;
   logic [COUNT_W-1:0] count_q;
@@ -96,11 +96,13 @@ module nfe_uopq
       (uoc.valid && uoc_match && !uoc.ready && !flush_all);
   assign ev_bubble_o = uop_ready_i && !uop_valid_o[0];
 
-  // storage
+  // storage, one enable per entry so that it stays in flops
   always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
-      if (write && write_v[lane]) begin
-        entry_q[wrap(SUM_W'(tail_q)+SUM_W'(lane))] <= write_uop[lane];
+    for (int entry = 0; entry < UOPQ_DEPTH; entry++) begin
+      for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
+        if (write && write_v[lane] && wrap(SUM_W'(tail_q) + SUM_W'(lane)) == PTR_W'(entry)) begin
+          entry_q[entry] <= write_uop[lane];
+        end
       end
     end
   end
