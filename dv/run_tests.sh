@@ -1,53 +1,66 @@
 #!/usr/bin/env bash
-# usage: dv/run_tests.sh OBJ BUILD [top]
+# usage: dv/run_tests.sh OBJ BUILD [all|top]
 set -u
 obj=${1:-obj}
 build=${2:-build}
 scope=${3:-all}
-cases=dv/tests/cases
+jobs=${JOBS:-$(nproc)}
 known=dv/tests/known_failing.txt
-mkdir -p "$build/runs"
+runs="$build/runs"
+rm -rf "$runs"
+mkdir -p "$runs"
+
+# one job per line: name, then the command
+{
+  if [ "$scope" = all ]; then
+    for unit in tb-ftq tb-icache tb-decode; do
+      printf '%s\tmake --no-print-directory -s %s BUILD=%s\n' "$unit" "$unit" "$build"
+    done
+    list=dv/tests/cases/top_runs.txt
+  else
+    list=dv/tests/cases/sweep_runs.txt
+  fi
+  grep -vE '^(#|$)' "$list" | while IFS= read -r line; do
+    printf '%s\ttimeout 900 %s/nfe_harness %s\n' "$line" "$obj" "$line"
+  done
+} >"$runs/jobs.tsv"
+
+run_job() {
+  local index=$1 name=$2 command=$3 dir=$4
+  bash -c "$command" >"$dir/$index.log" 2>&1
+  echo $? >"$dir/$index.status"
+}
+export -f run_job
+
+# unit testbenches build into one folder, so they run before the parallel harness runs
+index=0
+while IFS=$'\t' read -r name command; do
+  index=$((index + 1))
+  case "$name" in
+    tb-*) run_job "$index" "$name" "$command" "$runs" ;;
+    *) printf '%s\0%s\0%s\0' "$index" "$name" "$command" ;;
+  esac
+done <"$runs/jobs.tsv" | xargs -0 -n 3 -P "$jobs" bash -c 'run_job "$1" "$2" "$3" '"$runs" _
+
 passed=0
 failed=0
 known_failed=0
-
-is_known() {
-  [ -f "$known" ] && grep -qxF -- "$1" "$known"
-}
-
-record() {
-  local name=$1 status=$2 log=$3
-  if [ "$status" -eq 0 ]; then
+index=0
+while IFS=$'\t' read -r name command; do
+  index=$((index + 1))
+  status=$(cat "$runs/$index.status" 2>/dev/null || echo missing)
+  if [ "$status" = 0 ]; then
     echo "PASS $name"
     passed=$((passed + 1))
-  elif is_known "$name"; then
-    echo "KNOWN-FAIL $name ($log)"
+  elif [ -f "$known" ] && grep -qxF -- "$name" "$known"; then
+    echo "KNOWN-FAIL $name ($runs/$index.log)"
     known_failed=$((known_failed + 1))
   else
-    echo "FAIL $name ($log)"
-    tail -n 5 "$log" | sed 's/^/  /'
+    echo "FAIL $name ($runs/$index.log, status $status)"
+    tail -n 5 "$runs/$index.log" | sed 's/^/  /'
     failed=$((failed + 1))
   fi
-}
-
-if [ "$scope" = all ]; then
-  for unit in tb-ftq tb-icache tb-decode; do
-    log="$build/runs/$unit.log"
-    make --no-print-directory -s "$unit" BUILD="$build" >"$log" 2>&1
-    record "$unit" $? "$log"
-  done
-fi
-
-list="$cases/top_runs.txt"
-[ "$scope" = top ] && list="$cases/sweep_runs.txt"
-index=0
-while IFS= read -r line; do
-  case "$line" in "" | "#"*) continue ;; esac
-  index=$((index + 1))
-  log="$build/runs/top_$index.log"
-  timeout 900 "$obj/nfe_harness" $line >"$log" 2>&1
-  record "$line" $? "$log"
-done <"$list"
+done <"$runs/jobs.tsv"
 
 echo "known failing: $known_failed"
 echo "$passed passed, $failed failed"

@@ -1,0 +1,88 @@
+BUILD ?= build
+TB_BUILD := $(BUILD)/tb
+TB_VERILATOR ?= verilator
+TB_VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0
+TB_BASE = $(shell grep -E '^rtl/(pkg|if)/' rtl/nfe.f)
+TB_LIST = $(shell cat $(1) 2>/dev/null)
+
+# the benches run for seconds, so their C++ is compiled without optimization to save build time
+TB_QUICK_CXX := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+TB_FTQ_DEPTHS ?= 48 16 64
+TB_FTQ_SEEDS ?= 1 2
+TB_FTQ_CYCLES ?= 200000
+TB_ICACHE_SEEDS ?= 1 2 3
+TB_ICACHE_CYCLES ?= 100000
+TB_DECODE_SEEDS ?= 1 2
+
+TB_FTQ_SRC = $(TB_BASE) $(call TB_LIST,rtl/common.f) $(call TB_LIST,rtl/ftq.f) rtl/ftq.f \
+  dv/checkers/nfe_ftq_chk.sv dv/tb/ftq/tb_ftq.sv dv/tb/tb.mk
+TB_ICACHE_SRC = $(TB_BASE) $(call TB_LIST,rtl/common.f) $(call TB_LIST,rtl/fetch.f) rtl/fetch.f \
+  dv/checkers/nfe_icache_chk.sv dv/tb/icache/tb_icache.sv dv/tb/tb.mk
+TB_DECODE_SRC = $(TB_BASE) $(call TB_LIST,rtl/common.f) $(call TB_LIST,rtl/decode.f) rtl/decode.f \
+  dv/checkers/nfe_decode_chk.sv dv/tb/decode/tb_decode_top.sv dv/tb/decode/tb_decode.cpp \
+  dv/harness/ref_decoder.h dv/harness/ref_decoder.cpp dv/tb/tb.mk
+
+# one line per target from the run logs
+define tb_summary
+	pass=0; fail=0; first=""; \
+	for log in $(1); do \
+	  if grep -q '^PASS ' $$log; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); \
+	    [ -n "$$first" ] || first=$$(grep -m1 -E '^FAIL ' $$log || echo "no result in $$log"); fi; \
+	done; \
+	if [ $$fail -eq 0 ] && [ $$pass -gt 0 ]; then echo "$(2): PASS $$pass runs"; \
+	else echo "$(2): FAIL $$fail of $$((pass + fail)) runs, first: $$first"; exit 1; fi
+endef
+
+.PHONY: tb tb-ftq tb-icache tb-decode
+
+tb: tb-ftq tb-icache tb-decode
+
+$(TB_BUILD)/ftq/depth%/tb_ftq: $(TB_FTQ_SRC)
+	@mkdir -p $(@D)
+	@$(TB_VERILATOR) --binary $(TB_VFLAGS) $(TB_QUICK_CXX) --top-module tb_ftq -GDEPTH=$* -Mdir $(@D) -o tb_ftq \
+	  $(TB_BASE) -f rtl/common.f -f rtl/ftq.f dv/checkers/nfe_ftq_chk.sv dv/tb/ftq/tb_ftq.sv \
+	  > $(@D)/build.log 2>&1 \
+	  || { echo "tb-ftq: FAIL, depth $* does not build (see $(@D)/build.log)"; exit 1; }
+
+$(TB_BUILD)/icache/obj/tb_icache: $(TB_ICACHE_SRC)
+	@mkdir -p $(@D)
+	@$(TB_VERILATOR) --binary $(TB_VFLAGS) $(TB_QUICK_CXX) --top-module tb_icache -Mdir $(@D) -o tb_icache \
+	  $(TB_BASE) -f rtl/common.f -f rtl/fetch.f dv/checkers/nfe_icache_chk.sv dv/tb/icache/tb_icache.sv \
+	  > $(@D)/build.log 2>&1 \
+	  || { echo "tb-icache: FAIL, does not build (see $(@D)/build.log)"; exit 1; }
+
+# the reference decoder is the harness's own, compiled into the test
+$(TB_BUILD)/decode/obj/tb_decode: $(TB_DECODE_SRC)
+	@mkdir -p $(@D)
+	@$(TB_VERILATOR) --cc --exe --build $(TB_VFLAGS) --top-module tb_decode_top -Mdir $(@D) -o tb_decode \
+	  -CFLAGS "-O2 -I$(abspath dv/harness)" $(TB_BASE) -f rtl/common.f -f rtl/decode.f \
+	  dv/checkers/nfe_decode_chk.sv dv/tb/decode/tb_decode_top.sv \
+	  $(abspath dv/tb/decode/tb_decode.cpp) $(abspath dv/harness/ref_decoder.cpp) \
+	  > $(@D)/build.log 2>&1 \
+	  || { echo "tb-decode: FAIL, does not build (see $(@D)/build.log)"; exit 1; }
+
+tb-ftq: $(foreach depth,$(TB_FTQ_DEPTHS),$(TB_BUILD)/ftq/depth$(depth)/tb_ftq)
+	@rm -f $(TB_BUILD)/ftq/run_*.log
+	@for depth in $(TB_FTQ_DEPTHS); do \
+	  for seed in $(TB_FTQ_SEEDS); do \
+	    $(TB_BUILD)/ftq/depth$$depth/tb_ftq +seed=$$seed +cycles=$(TB_FTQ_CYCLES) \
+	      > $(TB_BUILD)/ftq/run_depth$${depth}_seed$$seed.log 2>&1; \
+	  done; \
+	done
+	@$(call tb_summary,$(TB_BUILD)/ftq/run_*.log,tb-ftq)
+
+tb-icache: $(TB_BUILD)/icache/obj/tb_icache
+	@rm -f $(TB_BUILD)/icache/run_*.log
+	@for seed in $(TB_ICACHE_SEEDS); do \
+	  $< +seed=$$seed +cycles=$(TB_ICACHE_CYCLES) > $(TB_BUILD)/icache/run_seed$$seed.log 2>&1; \
+	done
+	@$(call tb_summary,$(TB_BUILD)/icache/run_*.log,tb-icache)
+
+tb-decode: $(TB_BUILD)/decode/obj/tb_decode
+	@rm -f $(TB_BUILD)/decode/run_*.log
+	@for seed in $(TB_DECODE_SEEDS); do \
+	  $< +seed=$$seed > $(TB_BUILD)/decode/run_seed$$seed.log 2>&1; \
+	done
+	@$(call tb_summary,$(TB_BUILD)/decode/run_*.log,tb-decode)
