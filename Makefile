@@ -51,10 +51,14 @@ elab:
 test: all $(SPIKE)
 	dv/run_tests.sh $(OBJ) $(BUILD)
 
-# sweep P=NAME V="values": build and run the top-level tests at each value
-sweep: $(SPIKE) sw
+# sweep P=NAME V="values": build every value in parallel, then run the sweep tests at each
+sweep: $(SPIKE) sw harness-cases
+	@pids=""; for value in $(V); do \
+	  $(MAKE) --no-print-directory $(OBJ)_$(P)_$$value/nfe_harness OBJ=$(OBJ)_$(P)_$$value \
+	    PARAMS=-G$(P)=$$value HARNESS_JOBS=4 >$(OBJ)_$(P)_$$value.log 2>&1 & pids="$$pids $$!"; \
+	done; status=0; for pid in $$pids; do wait $$pid || status=1; done; \
+	if [ $$status -ne 0 ]; then echo "sweep build failed, see $(OBJ)_$(P)_*.log"; echo "0 passed, 1 failed"; exit 1; fi
 	for value in $(V); do \
-	  $(MAKE) --no-print-directory $(OBJ)_$(P)_$$value/nfe_harness OBJ=$(OBJ)_$(P)_$$value PARAMS=-G$(P)=$$value || exit 1; \
 	  dv/run_tests.sh $(OBJ)_$(P)_$$value $(BUILD)_$(P)_$$value top || exit 1; \
 	done
 
