@@ -58,9 +58,9 @@ sweep: $(SPIKE) sw harness-cases
 	    PARAMS=-G$(P)=$$value HARNESS_JOBS=4 >$(OBJ)_$(P)_$$value.log 2>&1 & pids="$$pids $$!"; \
 	done; status=0; for pid in $$pids; do wait $$pid || status=1; done; \
 	if [ $$status -ne 0 ]; then echo "sweep build failed, see $(OBJ)_$(P)_*.log"; echo "0 passed, 1 failed"; exit 1; fi
-	for value in $(V); do \
-	  dv/run_tests.sh $(OBJ)_$(P)_$$value $(BUILD)_$(P)_$$value top || exit 1; \
-	done
+	@status=0; for value in $(V); do \
+	  dv/run_tests.sh $(OBJ)_$(P)_$$value $(BUILD)_$(P)_$$value top || status=1; \
+	done; exit $$status
 
 model:
 	dv/model/run.sh $(BUILD)/model
