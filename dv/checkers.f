@@ -8,3 +8,6 @@ dv/checkers/nfe_itlb_chk.sv
 dv/checkers/nfe_ras_ind_chk.sv
 dv/checkers/nfe_ubtb_chk.sv
 dv/checkers/nfe_uopq_chk.sv
+dv/checkers/nfe_fifo_chk.sv
+dv/checkers/nfe_skid_chk.sv
+dv/checkers/nfe_arb_rr_chk.sv

@@ -11,8 +11,11 @@ module nfe_ctrl_chk
     input logic redirect_halted,
     input logic tr_valid,
     input logic tr_take,
+    input vaddr_t tr_start,
     input logic btb_we,
-    input logic [BTB_SLOTS-1:0] bim_we
+    input logic [BTB_SET_W-1:0] btb_wr_set,
+    input logic [BTB_SLOTS-1:0] bim_we,
+    input logic [BIM_IDX_W-1:0] bim_wr_idx
 );
 
 
@@ -27,6 +30,7 @@ module nfe_ctrl_chk
   assume property (@(posedge clk_i) !first_cycle || rst_i);
 
   logic [TRAIN_LATENCY-1:0] take_history;
+  vaddr_t [TRAIN_LATENCY-1:0] start_history;
   logic backend_prev;
   logic arrival_prev;
   logic halted_prev;
@@ -36,12 +40,14 @@ module nfe_ctrl_chk
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       take_history <= '0;
+      start_history <= '0;
       backend_prev <= 1'b0;
       arrival_prev <= 1'b0;
       halted_prev  <= 1'b0;
       past_valid   <= 1'b0;
     end else begin
       take_history <= {take_history[TRAIN_LATENCY-2:0], tr_take};
+      start_history <= {start_history[TRAIN_LATENCY-2:0], tr_start};
       backend_prev <= backend_arrival;
       arrival_prev <= backend_arrival || correction_arrival;
       halted_prev  <= redirect_halted;
@@ -56,6 +62,8 @@ module nfe_ctrl_chk
   assert property (@(posedge clk_i) rst_i || !tr_valid || tr_take);
   assert property (@(posedge clk_i) rst_i || !btb_we || take_due);
   assert property (@(posedge clk_i) rst_i || bim_we == '0 || take_due);
+  assert property (@(posedge clk_i) rst_i || !btb_we || btb_wr_set == btb_set(start_history[TRAIN_LATENCY-1]));
+  assert property (@(posedge clk_i) rst_i || bim_we == '0 || bim_wr_idx == bim_index(start_history[TRAIN_LATENCY-1]));
   assert property (@(posedge clk_i) rst_i || !redirect_valid || arrival_prev);
   assert property (@(posedge clk_i) rst_i || !past_valid || !backend_prev || (redirect_valid && redirect_cause != CAUSE_PREDECODE));
   assert property (@(posedge clk_i) rst_i || !redirect_valid || redirect_flush_all == (redirect_cause != CAUSE_PREDECODE));
@@ -73,6 +81,12 @@ module nfe_ctrl_chk
   assert property (@(posedge clk_i) disable iff (rst_i) bim_we != '0 |-> $past(
       tr_take, TRAIN_LATENCY
   ));
+  a_btb_write_block :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      btb_we |-> btb_wr_set == btb_set($past(tr_start, TRAIN_LATENCY)));
+  a_bim_write_block :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      bim_we != '0 |-> bim_wr_idx == bim_index($past(tr_start, TRAIN_LATENCY)));
 
   // redirect arbitration
   a_redirect_registered :
@@ -115,6 +129,9 @@ bind nfe_ctrl nfe_ctrl_chk u_ctrl_chk (
     .redirect_halted(redirect.halted),
     .tr_valid(ftq.tr_valid),
     .tr_take(ftq.tr_take),
+    .tr_start(ftq.tr_entry.start),
     .btb_we(train.btb_we),
-    .bim_we(train.bim_we)
+    .btb_wr_set(train.btb_set),
+    .bim_we(train.bim_we),
+    .bim_wr_idx(train.bim_idx)
 );

@@ -157,8 +157,7 @@ module nfe_ftq_chk
 
   assign train_step_ok = take_prev ? (train_ptr == ptr_inc(train_prev)) : (train_ptr == train_prev);
 
-  // environment of the queue
-  assume property (@(posedge clk_i) rst_i || !s0_wr || !full);
+  // environment of the queue, where s0 may write into a full queue so that the refusal is proved
   assume property (@(posedge clk_i) rst_i || !tr_take || tr_valid);
   assume property (@(posedge clk_i) rst_i || !redirect_valid || redirect_live);
   assume property (@(posedge clk_i) rst_i || commit_live);
@@ -172,6 +171,9 @@ module nfe_ftq_chk
   assert property (@(posedge clk_i) rst_i || quiet_count != QUIET_BOUND[$bits(
       quiet_count
   )-1:0] || !tr_valid);
+
+  // training gains one entry on commit in every quiet cycle, which closes the induction
+  assert property (@(posedge clk_i) rst_i || commit_rel == 0 || commit_rel + int'(quiet_count) <= int'(FTQ_DEPTH));
 `else
   // requests from the environment
   a_redirect_names_live :

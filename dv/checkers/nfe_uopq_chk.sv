@@ -4,7 +4,8 @@ module nfe_uopq_chk
     // verilator lint_off VARHIDDEN
     parameter int unsigned FTQ_DEPTH = nfe_pkg::FTQ_DEPTH,
     // verilator lint_on VARHIDDEN
-    parameter int unsigned COUNT_W   = 6
+    parameter int unsigned COUNT_W   = 6,
+    parameter int unsigned PTR_W     = 6
 ) (
     input logic clk_i,
     input logic rst_i,
@@ -15,15 +16,21 @@ module nfe_uopq_chk
     input logic [UOPQ_IN_W-1:0] dec_uop_v_i,
     input ftq_idx_t dec_ftq_idx_i,
     input logic dec_block_end_i,
+    input uop_t [UOPQ_IN_W-1:0] dec_uop_i,
     input logic uoc_valid_i,
     input logic uoc_ready_i,
     input logic [UOPQ_IN_W-1:0] uoc_uop_v_i,
     input ftq_idx_t uoc_ftq_idx_i,
     input logic uoc_block_end_i,
+    input uop_t [UOPQ_IN_W-1:0] uoc_uop_i,
     input logic [DELIVER_W-1:0] uop_valid_i,
     input uop_t [DELIVER_W-1:0] uop_i,
     input logic uop_ready_i,
-    input logic [COUNT_W-1:0] count_i
+    input logic [COUNT_W-1:0] count_i,
+    input logic [PTR_W-1:0] head_i,
+    input logic [PTR_W-1:0] tail_i,
+    input ftq_idx_t expect_i,
+    input uop_t [UOPQ_DEPTH-1:0] entry_i
 );
 
   localparam int unsigned SPAN_W = OFF_W + 2;
@@ -127,6 +134,117 @@ module nfe_uopq_chk
     end
   end
 
+  // one written micro-op is followed to its slot
+`ifdef FORMAL
+  // the formal testbench drives instruction bit 0 alone, so only that bit is compared
+  typedef logic tag_t;
+
+  function automatic tag_t tag_of(uop_t uop);
+    return uop.instr[0];
+  endfunction
+`else
+  typedef uop_t tag_t;
+
+  function automatic tag_t tag_of(uop_t uop);
+    return uop;
+  endfunction
+`endif
+
+  logic [UOPQ_IN_W-1:0] take_v;
+  uop_t [UOPQ_IN_W-1:0] take_uop;
+  logic [UOPQ_IN_W-1:0] candidate;
+  logic [$clog2(UOPQ_IN_W)-1:0] pick_lane;
+  logic watch_start;
+  logic watch_q;
+  int watch_pos_q;
+  tag_t watch_tag_q;
+  tag_t [UOPQ_DEPTH-1:0] stored_tag;
+  tag_t [DELIVER_W-1:0] shown_tag;
+  int delivered;
+  logic watch_shown;
+  logic watch_in_place;
+  logic watch_stored;
+  logic ring_ok;
+
+  function automatic int ring(int position);
+    return (position >= int'(UOPQ_DEPTH)) ? position - int'(UOPQ_DEPTH) : position;
+  endfunction
+
+  assign take_v = dec_take ? dec_uop_v_i : (uoc_take ? uoc_uop_v_i : '0);
+  assign take_uop = dec_take ? dec_uop_i : uoc_uop_i;
+  assign delivered = uop_ready_i ? $countones(uop_valid_i) : 0;
+
+  // the first written micro-op with instruction bit 0 set is followed, so a solver picks it through its data
+  always_comb begin
+    pick_lane = '0;
+    for (int lane = UOPQ_IN_W - 1; lane >= 0; lane--) begin
+      candidate[lane] = take_v[lane] && take_uop[lane].instr[0];
+      if (candidate[lane]) pick_lane = lane[$clog2(UOPQ_IN_W)-1:0];
+    end
+  end
+
+  assign watch_start = !watch_q && !flush_i && candidate != '0;
+  assign watch_shown = watch_q && watch_pos_q < int'(DELIVER_W);
+  for (genvar entry = 0; entry < UOPQ_DEPTH; entry++) begin : g_stored
+    assign stored_tag[entry] = tag_of(entry_i[entry]);
+  end
+
+  for (genvar slot = 0; slot < DELIVER_W; slot++) begin : g_shown
+    assign shown_tag[slot] = tag_of(uop_i[slot]);
+  end
+
+  assign watch_in_place = !flush_i && uop_valid_i[watch_pos_q[$clog2(DELIVER_W)-1:0]]
+      && shown_tag[watch_pos_q[$clog2(DELIVER_W)-1:0]] == watch_tag_q;
+  assign watch_stored = watch_pos_q < int'(count_i)
+      && stored_tag[ring(int'(head_i) + watch_pos_q)] == watch_tag_q;
+  assign ring_ok = head_i < PTR_W'(UOPQ_DEPTH) && tail_i == PTR_W'(ring(int'(head_i) + int'(count_i)));
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush_i) begin
+      watch_q <= 1'b0;
+      watch_pos_q <= 0;
+    end else if (watch_start) begin
+      watch_q <= 1'b1;
+      watch_pos_q <= occupancy_q - delivered + int'(pick_lane);
+    end else if (watch_q) begin
+      watch_q <= watch_pos_q >= delivered;
+      watch_pos_q <= watch_pos_q - delivered;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (watch_start) watch_tag_q <= tag_of(take_uop[pick_lane]);
+  end
+
+`ifdef FORMAL
+  // the solver starts from an arbitrary state, so the first cycle is held in reset
+  // verilator lint_off PROCASSINIT
+  logic first_cycle = 1'b1;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk_i) first_cycle <= 1'b0;
+
+  assume property (@(posedge clk_i) !first_cycle || rst_i);
+
+  // producers pack their lanes from lane 0
+  assume property (@(posedge clk_i) rst_i || !dec_valid_i || (dec_uop_v_i & (dec_uop_v_i + 1'b1)) == '0);
+  assume property (@(posedge clk_i) rst_i || !uoc_valid_i || (uoc_uop_v_i & (uoc_uop_v_i + 1'b1)) == '0);
+
+  // single-expression forms of the proof properties
+  assert property (@(posedge clk_i) rst_i || count_i <= COUNT_W'(UOPQ_DEPTH));
+  assert property (@(posedge clk_i) rst_i || occupancy_q == int'(count_i));
+  assert property (@(posedge clk_i) rst_i || !(dec_take && uoc_take));
+  assert property (@(posedge clk_i) rst_i || !dec_take || dec_ftq_idx_i == expect_q);
+  assert property (@(posedge clk_i) rst_i || !uoc_take || uoc_ftq_idx_i == expect_q);
+  assert property (@(posedge clk_i) rst_i || &packed_ok);
+  assert property (@(posedge clk_i) rst_i || !flush_i || uop_valid_i == '0);
+  assert property (@(posedge clk_i) rst_i || !watch_shown || flush_i || watch_in_place);
+
+  // invariants that close the induction
+  assert property (@(posedge clk_i) rst_i || ring_ok);
+  assert property (@(posedge clk_i) rst_i || expect_i == expect_q);
+  assert property (@(posedge clk_i) rst_i || !watch_q || watch_stored);
+`else
   // queue never overflows and matches the reference count
   assert property (@(posedge clk_i) disable iff (rst_i) count_i <= COUNT_W'(UOPQ_DEPTH));
   assert property (@(posedge clk_i) disable iff (rst_i) occupancy_q == int'(count_i));
@@ -135,6 +253,10 @@ module nfe_uopq_chk
   assert property (@(posedge clk_i) disable iff (rst_i) !(dec_take && uoc_take));
   assert property (@(posedge clk_i) disable iff (rst_i) dec_take |-> dec_ftq_idx_i == expect_q);
   assert property (@(posedge clk_i) disable iff (rst_i) uoc_take |-> uoc_ftq_idx_i == expect_q);
+
+  // lanes packed from lane 0
+  assert property (@(posedge clk_i) disable iff (rst_i) dec_valid_i |-> (dec_uop_v_i & (dec_uop_v_i + 1'b1)) == '0);
+  assert property (@(posedge clk_i) disable iff (rst_i) uoc_valid_i |-> (uoc_uop_v_i & (uoc_uop_v_i + 1'b1)) == '0);
 
   // presentation
   assert property (@(posedge clk_i) disable iff (rst_i) &packed_ok);
@@ -148,11 +270,19 @@ module nfe_uopq_chk
     ));
   end
 
+  // a followed micro-op reaches its slot unchanged, after every older one
+  assert property (@(posedge clk_i) disable iff (rst_i) watch_shown && !flush_i |-> watch_in_place);
+  assert property (@(posedge clk_i) disable iff (rst_i) watch_q |-> watch_stored);
+  assert property (@(posedge clk_i) disable iff (rst_i) ring_ok);
+  assert property (@(posedge clk_i) disable iff (rst_i) expect_i == expect_q);
+`endif
+
 endmodule
 
 bind nfe_uopq nfe_uopq_chk #(
     .FTQ_DEPTH(FTQ_DEPTH),
-    .COUNT_W  (COUNT_W)
+    .COUNT_W  (COUNT_W),
+    .PTR_W    (PTR_W)
 ) u_uopq_chk (
     .clk_i(clk_i),
     .rst_i(rst_i),
@@ -163,13 +293,19 @@ bind nfe_uopq nfe_uopq_chk #(
     .dec_uop_v_i(dec.uop_v),
     .dec_ftq_idx_i(dec.ftq_idx),
     .dec_block_end_i(dec.block_end),
+    .dec_uop_i(dec.uop),
     .uoc_valid_i(uoc.valid),
     .uoc_ready_i(uoc.ready),
     .uoc_uop_v_i(uoc.uop_v),
     .uoc_ftq_idx_i(uoc.ftq_idx),
     .uoc_block_end_i(uoc.block_end),
+    .uoc_uop_i(uoc.uop),
     .uop_valid_i(uop_valid_o),
     .uop_i(uop_o),
     .uop_ready_i(uop_ready_i),
-    .count_i(count_q)
+    .count_i(count_q),
+    .head_i(head_q),
+    .tail_i(tail_q),
+    .expect_i(expect_q),
+    .entry_i(entry_q)
 );

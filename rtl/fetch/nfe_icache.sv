@@ -19,7 +19,7 @@ module nfe_icache
   localparam int unsigned HALF_W = IC_LINE_BYTES * 4;
   localparam int unsigned PLRU_W = IC_WAYS - 1;
   localparam int unsigned PEND_DEPTH = 4;
-  localparam int unsigned PEND_PTR_W = $clog2(PEND_DEPTH);
+  localparam int unsigned PEND_COUNT_W = $clog2(PEND_DEPTH + 1);
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
@@ -35,6 +35,11 @@ module nfe_icache
     logic [1:0][IC_SET_W-1:0] line_set;
     logic [1:0][IC_WAY_W-1:0] line_way;
   } out_t;
+
+  typedef struct packed {
+    ftq_idx_t idx;
+    vaddr_t   start;
+  } pend_t;
 
   // tree plru, a node bit points to the half holding the victim
   function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] bits,
@@ -186,10 +191,10 @@ module nfe_icache
   end
 
   // blocks taken from the ftq and not yet handed on
-  ftq_idx_t [PEND_DEPTH-1:0] pend_idx_q;
-  vaddr_t [PEND_DEPTH-1:0] pend_start_q;
-  logic [PEND_PTR_W-1:0] pend_head_q;
-  logic [PEND_PTR_W:0] pend_count_q;
+  pend_t [1:0] pend_peek;
+  logic pend_full;
+  logic pend_empty;
+  logic [PEND_COUNT_W-1:0] pend_count;
   logic stopped_q;
 
   // tag stage
@@ -213,23 +218,22 @@ module nfe_icache
   // take from the ftq
   logic fetch_take;
 
-  assign fetch_take = ftq.f_valid && !stopped_q && !flush && !rst_i &&
-      (pend_count_q < (PEND_PTR_W + 1)'(PEND_DEPTH));
+  assign fetch_take = ftq.f_valid && !stopped_q && !flush && !rst_i && !pend_full;
   assign ftq.f_take = fetch_take;
 
   // launch of the data reads; the tag stage resolves the block one cycle later
   logic launch_queued;
-  logic [PEND_PTR_W-1:0] launch_slot;
+  pend_t launch_pend;
   ftq_idx_t launch_idx;
   vaddr_t launch_start;
   logic launch;
   logic [IC_SET_W-1:0] launch_set;
   logic [IC_SET_W-1:0] launch_set_half0;
 
-  assign launch_queued = pend_count_q > (PEND_PTR_W + 1)'(f2_valid_q);
-  assign launch_slot = pend_head_q + PEND_PTR_W'(f2_valid_q);
-  assign launch_idx = launch_queued ? pend_idx_q[launch_slot] : ftq.f_idx;
-  assign launch_start = launch_queued ? pend_start_q[launch_slot] : ftq.f_start;
+  assign launch_queued = pend_count > PEND_COUNT_W'(f2_valid_q);
+  assign launch_pend = pend_peek[f2_valid_q];
+  assign launch_idx = launch_queued ? launch_pend.idx : ftq.f_idx;
+  assign launch_start = launch_queued ? launch_pend.start : ftq.f_start;
 
   // fill writes take the macros, so a launch waits for a cycle without an install
   assign launch = (launch_queued || fetch_take) && !flush && !stopped_q && !install_valid &&
@@ -375,27 +379,31 @@ module nfe_icache
   assign out_push = f2_done && !flush;
   assign stop = out_push && f2_fault;
 
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      pend_head_q <= '0;
-      pend_count_q <= '0;
-      stopped_q <= 1'b0;
-    end else if (flush) begin
-      pend_count_q <= '0;
-      stopped_q <= 1'b0;
-    end else if (stop) begin
-      pend_count_q <= '0;
-      stopped_q <= 1'b1;
-    end else begin
-      pend_head_q  <= pend_head_q + PEND_PTR_W'(out_push);
-      pend_count_q <= pend_count_q + (PEND_PTR_W + 1)'(fetch_take) - (PEND_PTR_W + 1)'(out_push);
-    end
-  end
+  // the head stays queued until its tag stage is done, so a launch reads the entry behind it
+  nfe_fifo #(
+      .WIDTH($bits(pend_t)),
+      .DEPTH(PEND_DEPTH),
+      .PEEK (2)
+  ) u_pend (
+      .clk_i  (clk_i),
+      .rst_i  (rst_i),
+      .clear_i(flush || stop),
+      .push_i (fetch_take),
+      .data_i ({ftq.f_idx, ftq.f_start}),
+      .pop_i  (out_push),
+      .data_o (pend_peek),
+      .full_o (pend_full),
+      .empty_o(pend_empty),
+      .count_o(pend_count)
+  );
 
   always_ff @(posedge clk_i) begin
-    if (fetch_take) begin
-      pend_idx_q[pend_head_q+pend_count_q[PEND_PTR_W-1:0]]   <= ftq.f_idx;
-      pend_start_q[pend_head_q+pend_count_q[PEND_PTR_W-1:0]] <= ftq.f_start;
+    if (rst_i) begin
+      stopped_q <= 1'b0;
+    end else if (flush) begin
+      stopped_q <= 1'b0;
+    end else if (stop) begin
+      stopped_q <= 1'b1;
     end
   end
 
@@ -616,6 +624,7 @@ module nfe_icache
     ftq_rd.pred,
     ftq.pf_idx,
     ftq.pf_pred,
+    pend_empty,
     f2_start_q[0]
   };
   /* verilator lint_on UNUSEDSIGNAL */

@@ -54,7 +54,7 @@ module nfe_icache_fill
   logic [AXI_ID_W-1:0] ar_id_q;
   logic rready_q;
 
-  // lowest free, lowest waiting for AR, lowest complete
+  // lowest free, lowest complete, and waiting for AR in turn
   logic [IC_FILL_BUFS-1:0] free;
   logic [IC_FILL_BUFS-1:0] waiting;
   logic [IC_FILL_BUFS-1:0] complete;
@@ -71,14 +71,11 @@ module nfe_icache_fill
       busy_o[b] = !free[b];
     end
     free_any_o = |free;
-    waiting_any = |waiting;
     complete_any = |complete;
     free_id_o = '0;
-    waiting_id = '0;
     complete_id = '0;
     for (int b = IC_FILL_BUFS - 1; b >= 0; b--) begin
       if (free[b]) free_id_o = AXI_ID_W'(b);
-      if (waiting[b]) waiting_id = AXI_ID_W'(b);
       if (complete[b]) complete_id = AXI_ID_W'(b);
     end
   end
@@ -93,6 +90,20 @@ module nfe_icache_fill
   // read address channel
   logic ar_fire;
   logic ar_load;
+
+  logic [IC_FILL_BUFS-1:0] unused_waiting_grant;
+
+  nfe_arb_rr #(
+      .N(IC_FILL_BUFS)
+  ) u_ar_arb (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .req_i(waiting),
+      .advance_i(ar_load),
+      .grant_o(unused_waiting_grant),
+      .grant_index_o(waiting_id),
+      .grant_any_o(waiting_any)
+  );
 
   assign ar_fire = ar_valid_q && axi.arready;
   assign ar_load = (!ar_valid_q || axi.arready) && waiting_any;
