@@ -159,7 +159,10 @@ at a time. A walk outstanding at an SFENCE.VMA is not installed.
 indexed by address bits 11 to 6 and physically tagged. Tags and valid bits are
 in flops, so FENCE.I clears every valid bit in one cycle. Data sits in one-port
 macros, one per way and 32-byte half. Eight fill buffers read lines as AXI4
-bursts of four 128-bit beats with the buffer index as ID. The fetch-directed
+bursts of four 128-bit beats with the buffer index as ID. Buffers waiting to send
+their read address take turns through a round-robin arbiter (``nfe_arb_rr``),
+and blocks taken from the FTQ wait for the tag stage in a small FIFO
+(``nfe_fifo``). The fetch-directed
 prefetcher walks the prefetch pointer up to eight lines ahead of fetch. Every
 replaced or invalidated line is reported with its set and way, for the
 micro-op cache to keep inclusion.
@@ -186,7 +189,11 @@ Micro-op queue
 
 ``nfe_uopq`` holds 48 micro-ops in flops. It takes up to eight micro-ops per
 cycle from one of its two inputs, admits blocks strictly in FTQ order, and
-presents up to six per cycle packed from slot 0.
+presents up to six per cycle packed from slot 0. A one-entry skid buffer
+(``nfe_skid``) sits between the decoder and the queue. It passes a write through
+while it is empty and registers the ready signal, so the ready path does not run
+from the queue through decode and align into the I-cache, and it adds no cycle
+to the redirect path.
 
 Micro-op cache
 --------------
@@ -218,8 +225,9 @@ index and a last-in-block flag. The training pointer takes one committed entry
 per cycle. ``nfe_ctrl`` computes the new BTB entry and counters from the
 entry's metadata, never from a new array read, and writes them exactly two
 cycles later. Unchanged entries are not written. The arrays are banked by
-block-start bits 2 to 1, and a write that meets a lookup of its bank wins while
-the lookup is launched again in the next cycle.
+block-start bits 6 to 5, so consecutive blocks rotate through the four banks,
+and a write that meets a lookup of its bank wins while the lookup is launched
+again in the next cycle.
 
 Reset and errors
 ----------------

@@ -428,8 +428,12 @@ Reset clears the BTB valid bits, the return-stack pointer and the return-stack
 entries. Counters are not reset. The definitions below never read a counter
 that has not been written.
 
-For a block start S, the BTB set is S[10:1], the tag S[30:11] and the bimodal
-index S[12:1]. The BTB and bimodal arrays are split into four banks by S[2:1].
+For a block start S, the BTB set is S[14:5] XOR (S[4:1] shifted left by 6),
+the tag is S[30:15] followed by S[4:1], and the bimodal index is S[16:5] XOR
+(S[4:1] shifted left by 8). The parcel bits S[4:1] are folded into the upper
+index bits because consecutive fall-through blocks share them. The BTB and
+bimodal arrays are split into four banks by S[6:5], which is also bits 1 to 0
+of the set and of the index, so consecutive blocks use different banks.
 
 Final prediction
 ~~~~~~~~~~~~~~~~
@@ -535,7 +539,7 @@ two, the first goes to slot 0 and the second to slot 1 if the first is cond.
 Otherwise the first goes to slot 1 and the second is dropped.
 
 The way written is M's way on a hit. On a miss it is the lowest way whose valid
-bit was clear in M, or S[12:11] when all four were valid. E' is written with its
+bit was clear in M, or S[16:15] when all four were valid. E' is written with its
 valid bit set when it differs from M's entry or when the lookup missed, and
 only when R includes an instruction of a kind other than none, or clears a
 slot. An entry is never written for a block whose lookup missed unless a slot

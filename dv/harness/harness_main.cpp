@@ -8,6 +8,7 @@
 
 #include "backend.h"
 #include "harness.h"
+#include "pred_model.h"
 
 #if __has_include("progen.h")
 #include "progen.h"
@@ -22,6 +23,7 @@ void pred_model_reset() __attribute__((weak));
 bool pred_model_ok() __attribute__((weak));
 std::string pred_model_error() __attribute__((weak));
 void pred_model_stats(FILE *out) __attribute__((weak));
+PredictionBubbles pred_model_bubbles() __attribute__((weak));
 
 namespace {
 
@@ -293,6 +295,26 @@ int main(int argc, char **argv) {
               ratio(stats.taken_bubbles, stats.taken_branches), (unsigned long long)stats.taken_branches);
   std::printf("  counted as cycles with uop_ready_i high and no micro-op presented, between the delivery of a\n"
               "  correctly predicted taken transfer and the delivery of its target\n");
+  if (pred_model_bubbles) {
+    PredictionBubbles b = pred_model_bubbles();
+    std::printf("prediction bubbles       micro-BTB taken %llu avg %.3f max %llu (target 0); main-BTB taken %llu avg "
+                "%.3f max %llu (target at most 1)\n",
+                (unsigned long long)b.micro_taken, ratio(b.micro_bubbles, b.micro_taken),
+                (unsigned long long)b.micro_max, (unsigned long long)b.main_taken,
+                ratio(b.main_bubbles, b.main_taken), (unsigned long long)b.main_max);
+    std::printf("  counted as cycles without an s0 write between the s0 writes of a taken block and its target\n");
+    std::printf("  excluded cycles        FTQ full %llu, redirect %llu, replay %llu (%llu taken blocks cut by a redirect, "
+                "not averaged)\n",
+                (unsigned long long)b.excluded_full, (unsigned long long)b.excluded_redirect,
+                (unsigned long long)b.excluded_replay, (unsigned long long)b.cut_taken);
+    std::printf("replayed lookups         %llu of %llu training writes\n", (unsigned long long)b.replays,
+                (unsigned long long)b.training_writes);
+    std::printf("  s0 idle cycles without a cause %llu, lookups launched beside a write to their bank %llu\n",
+                (unsigned long long)b.idle_without_cause, (unsigned long long)b.same_bank_launches);
+  } else {
+    std::printf("prediction bubbles       n/a\n");
+    std::printf("replayed lookups         n/a\n");
+  }
   if (stats.latency_count)
     std::printf("redirect latency         I-cache path min %llu avg %.2f max %llu over %llu redirects, UOC path n/a\n",
                 (unsigned long long)stats.latency_min, ratio(stats.latency_sum, stats.latency_count),

@@ -19,6 +19,13 @@ module nfe_pred_monitor
 
   import "DPI-C" function void nfe_pred_dpi_reset(input longint unsigned boot_addr);
 
+  import "DPI-C" function void nfe_pred_dpi_pipe_state(
+    input longint unsigned cycle,
+    input bit s0_write,
+    input bit s1_override,
+    input bit full
+  );
+
   import "DPI-C" function void nfe_pred_dpi_commit(
     input longint unsigned cycle,
     input int unsigned idx,
@@ -134,6 +141,9 @@ module nfe_pred_monitor
       cycle <= 0;
       nfe_pred_dpi_reset(64'(boot_addr_i[VA_W-1:0]));
     end else begin
+      // s0 write, override and FTQ full, for the bubble measure
+      nfe_pred_dpi_pipe_state(cycle, bpu_ftq.s0_wr, bpu_ftq.s1_override, bpu_ftq.full);
+
       // commit port, ignored in the first cycle after reset
       if (!rst_q) begin
         for (int slot = 0; slot < COMMIT_W; slot++) begin

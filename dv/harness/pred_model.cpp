@@ -42,6 +42,30 @@ struct Stats {
   uint64_t silent_trainings = 0;
 };
 
+// bubble measure of one taken block, from its s1 cycle to the s0 write of its target
+struct TakenRecord {
+  bool valid = false;
+  bool open = false;
+  bool released = false;
+  bool main_btb = false;
+  bool cut = false;
+  uint64_t target = 0;
+  uint64_t bubbles = 0;
+  uint64_t full = 0;
+  uint64_t replay = 0;
+};
+
+// pipeline flags and training writes of the current cycle
+struct CycleState {
+  uint64_t cycle = 0;
+  bool flags_seen = false;
+  bool s0_write = false;
+  bool override = false;
+  bool full = false;
+  int s0_bank = -1;
+  int write_bank = -1;
+};
+
 struct Model {
   // prediction arrays
   Entry btb[kBtbSets][kBtbWays];
@@ -75,6 +99,13 @@ struct Model {
   bool halted = false;
   bool redirect_cycle_valid = false;
   uint64_t redirect_cycle = 0;
+
+  // bubble and replay measure
+  std::vector<TakenRecord> taken = std::vector<TakenRecord>(64);
+  bool interval_open = false;
+  unsigned open_idx = 0;
+  CycleState now;
+  PredictionBubbles bubbles;
 
   // result
   bool ok = true;
@@ -226,10 +257,91 @@ void lookup(const Model &m, uint64_t start, uint64_t unknown_target, Prediction 
   }
 }
 
+CycleState &cycle_state(Model &m, uint64_t cycle) {
+  if (m.now.cycle != cycle) {
+    m.now = CycleState();
+    m.now.cycle = cycle;
+  }
+  return m.now;
+}
+
+int bank_of(uint64_t start) { return int(start >> 5 & 3); }
+
+void tally(Model &m, const TakenRecord &r) {
+  PredictionBubbles &b = m.bubbles;
+  b.excluded_full += r.full;
+  b.excluded_replay += r.replay;
+  if (r.cut) {
+    b.cut_taken++;
+    b.excluded_redirect++;
+  } else if (r.main_btb) {
+    b.main_taken++;
+    b.main_bubbles += r.bubbles;
+    b.main_max = std::max(b.main_max, r.bubbles);
+  } else {
+    b.micro_taken++;
+    b.micro_bubbles += r.bubbles;
+    b.micro_max = std::max(b.micro_max, r.bubbles);
+  }
+}
+
+// only blocks that are released count, so blocks discarded by a redirect drop out
+void settle(Model &m, unsigned idx) {
+  TakenRecord &r = m.taken[idx];
+  if (!r.valid) return;
+  if (r.open) {
+    r.released = true;
+    return;
+  }
+  tally(m, r);
+  r.valid = false;
+}
+
+void close_interval(Model &m, bool cut) {
+  if (!m.interval_open) return;
+  m.interval_open = false;
+  TakenRecord &r = m.taken[m.open_idx];
+  r.open = false;
+  r.cut = cut;
+  if (r.released) {
+    tally(m, r);
+    r.valid = false;
+  }
+}
+
+// s0 holds no block before its first write and during a debug halt. Otherwise it holds the next block
+// of the chain, because the chain start is checked against every block that s0 writes.
+void classify_cycle(Model &m, uint64_t cycle) {
+  CycleState &now = cycle_state(m, cycle);
+  if (now.write_bank >= 0) m.bubbles.training_writes++;
+  if (!now.flags_seen) return;
+
+  if (now.s0_write) {
+    if (now.s0_bank >= 0 && now.s0_bank == now.write_bank) m.bubbles.same_bank_launches++;
+    return;
+  }
+  bool redirected = m.redirect_cycle_valid && m.redirect_cycle == cycle;
+  if (!m.started || m.halted || redirected) return;
+
+  TakenRecord *open = m.interval_open ? &m.taken[m.open_idx] : nullptr;
+  if (now.full) {
+    if (open) open->full++;
+  } else if (now.override) {
+    if (open) open->bubbles++;
+  } else if (m.chain_known && now.write_bank == bank_of(m.chain_start)) {
+    m.bubbles.replays++;
+    if (open) open->replay++;
+  } else {
+    m.bubbles.idle_without_cause++;
+    if (open) open->bubbles++;
+  }
+}
+
 void release_one(Model &m, uint64_t cycle) {
   unsigned idx = m.commit_ptr;
   if (!m.predicted[idx]) fail(cycle, idx, m.seen_start[idx], "release", "predicted block", "block without final prediction");
   m.released.push_back(m.blocks[idx]);
+  settle(m, idx);
   m.commit_ptr = (m.commit_ptr + 1) % m.depth;
   m.inflight--;
 }
@@ -252,6 +364,9 @@ void reset_control(Model &m) {
   m.chain_start = m.boot_addr;
   m.halted = false;
   m.redirect_cycle_valid = false;
+  for (TakenRecord &r : m.taken) r = TakenRecord();
+  m.interval_open = false;
+  m.now = CycleState();
 }
 
 }  // namespace
@@ -261,11 +376,11 @@ unsigned block_limit(uint64_t start) {
   return std::min(rest, kBlockParcels);
 }
 
-unsigned btb_set(uint64_t start) { return (start >> 1) & (kBtbSets - 1); }
+unsigned btb_set(uint64_t start) { return ((start >> 5) ^ ((start >> 1 & 0xf) << 6)) & (kBtbSets - 1); }
 
-uint32_t btb_tag(uint64_t start) { return (start >> 11) & 0xfffff; }
+uint32_t btb_tag(uint64_t start) { return (start >> 15 & 0xffff) << 4 | (start >> 1 & 0xf); }
 
-unsigned bim_index(uint64_t start) { return (start >> 1) & (kBimEntries - 1); }
+unsigned bim_index(uint64_t start) { return ((start >> 5) ^ ((start >> 1 & 0xf) << 8)) & (kBimEntries - 1); }
 
 bool entry_equal(const Entry &a, const Entry &b) {
   if (a.tag != b.tag || a.ft != b.ft) return false;
@@ -395,7 +510,7 @@ Training train_block(const Block &b) {
   if (p.hit) {
     t.btb.way = m.hit_way;
   } else {
-    t.btb.way = (b.start >> 11) & 3;
+    t.btb.way = (b.start >> 15) & 3;
     for (unsigned way = 0; way < kBtbWays; way++)
       if (!(m.set_valid >> way & 1)) {
         t.btb.way = way;
@@ -448,6 +563,14 @@ void boot(uint64_t addr) {
   m.chain_start = m.boot_addr;
 }
 
+void pipe_state(uint64_t cycle, bool s0_write, bool override, bool full) {
+  CycleState &now = cycle_state(model(), cycle);
+  now.flags_seen = true;
+  now.s0_write = s0_write;
+  now.override = override;
+  now.full = full;
+}
+
 void commit(uint64_t cycle, unsigned idx, bool last) {
   Model &m = model();
   if (!in_flight(m, idx) || !m.predicted[idx]) {
@@ -463,6 +586,7 @@ void redirect(uint64_t cycle, const Redirect &given) {
   m.redirect_cycle_valid = true;
   m.redirect_cycle = cycle;
   m.stats.redirects++;
+  close_interval(m, true);
 
   Redirect r = given;
   r.target &= kVaMask;
@@ -579,6 +703,19 @@ void s1(uint64_t cycle, unsigned idx, const Prediction &seen, const Meta &seen_m
   m.predicted[idx] = true;
   m.chain_known = true;
   m.chain_start = p.target;
+
+  // open the bubble measure of a taken block
+  if (p.taken) {
+    close_interval(m, true);
+    TakenRecord &r = m.taken[idx];
+    r = TakenRecord();
+    r.valid = true;
+    r.open = true;
+    r.main_btb = cycle_state(m, cycle).override;
+    r.target = p.target;
+    m.interval_open = true;
+    m.open_idx = idx;
+  }
 }
 
 void s0(uint64_t cycle, unsigned idx, uint64_t start, unsigned snap_ptr, uint64_t snap_top, bool override) {
@@ -607,6 +744,13 @@ void s0(uint64_t cycle, unsigned idx, uint64_t start, unsigned snap_ptr, uint64_
   m.awaiting_s1.push_back(idx);
   m.write_ptr = (m.write_ptr + 1) % m.depth;
   m.inflight++;
+
+  // close the measure of the taken block before, then start this one clean
+  cycle_state(m, cycle).s0_bank = bank_of(start);
+  if (m.interval_open)
+    check(cycle, idx, start, "s0_start after a taken block", m.taken[m.open_idx].target, start & kVaMask);
+  close_interval(m, false);
+  m.taken[idx] = TakenRecord();
 }
 
 void train(uint64_t cycle, unsigned idx, uint64_t start) {
@@ -643,6 +787,7 @@ void btb_write(uint64_t cycle, const BtbWrite &seen) {
     check(cycle, w.idx, w.start, "btb_way", w.t.btb.way, seen.way);
     check_entry(cycle, w.idx, w.start, "btb_entry", w.t.btb.entry, seen.entry);
     m.stats.btb_writes++;
+    cycle_state(m, cycle).write_bank = int(seen.set & 3);
     return;
   }
   fail(cycle, -1, 0, "btb_we", "no write", "write to set " + std::to_string(seen.set) + " way " +
@@ -661,6 +806,7 @@ void bim_write(uint64_t cycle, const BimWrite &seen) {
       if (w.t.bim.we >> q & 1)
         check(cycle, w.idx, w.start, "bim_ctr" + std::to_string(q), w.t.bim.ctr[q], seen.ctr[q]);
     m.stats.bim_writes++;
+    cycle_state(m, cycle).write_bank = int(seen.index & 3);
     return;
   }
   fail(cycle, -1, 0, "bim_we", "no write", "write mask " + std::to_string(seen.we) + " index " +
@@ -669,6 +815,8 @@ void bim_write(uint64_t cycle, const BimWrite &seen) {
 
 void cycle_end(uint64_t cycle) {
   Model &m = model();
+
+  classify_cycle(m, cycle);
   for (auto &w : m.writes) {
     if (w.land != cycle) continue;
     if (w.t.btb_we && !w.btb_seen)
@@ -719,6 +867,8 @@ bool pred_model_ok() { return pred_model::model().ok; }
 
 std::string pred_model_error() { return pred_model::model().error; }
 
+PredictionBubbles pred_model_bubbles() { return pred_model::model().bubbles; }
+
 void pred_model_stats(FILE *out) {
   const pred_model::Stats &s = pred_model::model().stats;
   fprintf(out, "pred_model: predictions checked %" PRIu64 ", snapshots checked %" PRIu64 ", redirects %" PRIu64
@@ -737,6 +887,10 @@ void nfe_pred_dpi_config(uint32_t ftq_depth) { pred_model::config(ftq_depth); }
 void nfe_pred_dpi_reset(uint64_t boot_addr) {
   pred_model::boot(boot_addr);
   pred_model_reset();
+}
+
+void nfe_pred_dpi_pipe_state(uint64_t cycle, uint8_t s0_write, uint8_t s1_override, uint8_t full) {
+  pred_model::pipe_state(cycle, s0_write, s1_override, full);
 }
 
 void nfe_pred_dpi_commit(uint64_t cycle, uint32_t idx, uint8_t last) { pred_model::commit(cycle, idx, last); }

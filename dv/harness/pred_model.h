@@ -10,6 +10,25 @@ bool pred_model_ok();
 std::string pred_model_error();
 void pred_model_stats(FILE *out);
 
+// prediction bubbles per taken block and lookups replayed behind training writes
+struct PredictionBubbles {
+  uint64_t micro_taken = 0;
+  uint64_t micro_bubbles = 0;
+  uint64_t micro_max = 0;
+  uint64_t main_taken = 0;
+  uint64_t main_bubbles = 0;
+  uint64_t main_max = 0;
+  uint64_t cut_taken = 0;
+  uint64_t excluded_full = 0;
+  uint64_t excluded_redirect = 0;
+  uint64_t excluded_replay = 0;
+  uint64_t training_writes = 0;
+  uint64_t replays = 0;
+  uint64_t idle_without_cause = 0;
+  uint64_t same_bank_launches = 0;
+};
+PredictionBubbles pred_model_bubbles();
+
 namespace pred_model {
 
 constexpr unsigned kBtbSets = 1024;
@@ -117,6 +136,7 @@ Training train_block(const Block &block);
 // event inputs, in the order the monitor calls them within one cycle
 void config(unsigned ftq_depth);
 void boot(uint64_t addr);
+void pipe_state(uint64_t cycle, bool s0_write, bool override, bool full);
 void commit(uint64_t cycle, unsigned idx, bool last);
 void redirect(uint64_t cycle, const Redirect &r);
 void s1(uint64_t cycle, unsigned idx, const Prediction &pred, const Meta &meta);

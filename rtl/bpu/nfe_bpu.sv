@@ -103,7 +103,7 @@ module nfe_bpu #(
       {s0_start_q[VA_W-1:BLOCK_BYTE_W] + 1'b1, s0_start_q[BLOCK_BYTE_W-1:0]};
 
   // bank replay and stalls
-  assign s0_bank = s0_start_q[BANK_W:1];
+  assign s0_bank = pred_bank(s0_start_q);
   assign bank_conflict = (train.btb_we && (train.btb_set[BANK_W-1:0] == s0_bank))
       || ((|train.bim_we) && (train.bim_idx[BANK_W-1:0] == s0_bank));
   assign s0_stall = ftq.full || bank_conflict || redirect.halted;
@@ -225,7 +225,7 @@ module nfe_bpu #(
       .rst_i(rst_i),
       .lookup_i(s0_lookup),
       .lookup_start_i(s0_start_q),
-      .s1_bank_i(s1_q.start[BANK_W:1]),
+      .s1_bank_i(pred_bank(s1_q.start)),
       .taken_o(bim_taken),
       .bim_ctr_o(bim_ctr),
       .train_we_i(train.bim_we),

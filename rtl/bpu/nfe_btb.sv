@@ -42,7 +42,7 @@ module nfe_btb
 
   assign lookup_set = btb_set(lookup_start_i);
   assign lookup_bank = lookup_set[BANK_W-1:0];
-  assign s1_bank = s1_start_i[BANK_W:1];
+  assign s1_bank = pred_bank(s1_start_i);
   assign train_bank = train_set_i[BANK_W-1:0];
 
   // one macro per way and bank

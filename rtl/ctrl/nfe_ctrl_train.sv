@@ -203,7 +203,7 @@ module nfe_ctrl_train
         && (outcome_q.btb_hit ? (update != outcome_q.meta.entry) : inserted);
 
     // way on a miss: lowest invalid, else by address
-    way = outcome_q.start[12:11];
+    way = btb_victim(outcome_q.start);
     if (outcome_q.btb_hit) begin
       way = outcome_q.meta.hit_way;
     end else begin

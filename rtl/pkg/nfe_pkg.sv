@@ -263,17 +263,27 @@ package nfe_pkg;
     resolved_t res;
   } ftq_entry_t;
 
-  // BTB set and tag of a block start
+  // BTB set, tag, bimodal index and bank of a block start. The parcel bits are
+  // folded into the upper index bits because fall-through blocks share them, and
+  // the bank comes from the 32-byte block number so consecutive blocks rotate.
   function automatic logic [BTB_SET_W-1:0] btb_set(vaddr_t start);
-    return start[BTB_SET_W:1];
+    return start[14:5] ^ {start[4:1], 6'b0};
   endfunction
 
   function automatic logic [BTB_TAG_W-1:0] btb_tag(vaddr_t start);
-    return start[BTB_SET_W+BTB_TAG_W:BTB_SET_W+1];
+    return {start[30:15], start[4:1]};
   endfunction
 
   function automatic logic [BIM_IDX_W-1:0] bim_index(vaddr_t start);
-    return start[BIM_IDX_W:1];
+    return start[16:5] ^ {start[4:1], 8'b0};
+  endfunction
+
+  function automatic logic [1:0] pred_bank(vaddr_t start);
+    return start[6:5];
+  endfunction
+
+  function automatic logic [1:0] btb_victim(vaddr_t start);
+    return start[16:15];
   endfunction
 
   // parcels from start to the block limit: 16 or the page end
