@@ -19,6 +19,7 @@ all: $(OBJ)/nfe_harness sw
 
 include dv/harness/harness.mk
 include dv/tb/tb.mk
+include dv/tb/prim/prim.mk
 
 sw: $(SW_ELFS)
 
