@@ -96,8 +96,9 @@ First review
        BTB-only taken branch.
      - target missed
      - Indices are hashed in s0 and every result is final in s1.
-     - bubbles per taken branch of ``bb4``, ``bb8`` and ``uoc_half``; TAGE
-       tagged tables not built
+     - prediction bubbles printed by every top-level run: main-BTB taken
+       blocks cost 1.0 (max 1) and micro-BTB taken blocks 0; TAGE tagged tables
+       not built
    * - R11
      - Chains built from each entry offset fragment the UOC.
      - target missed
@@ -111,10 +112,13 @@ First review
    * - R13
      - Every training write meets a lookup and costs a bubble.
      - target missed
-     - Unchanged entries are not written, arrays are banked four ways, and a
-       colliding lookup is replayed.
-     - bank replay in ``dv/tb/bpu``; no event counts replayed lookups (known
-       issue)
+     - Unchanged entries are not written, arrays are banked four ways by
+       block-start bits 6 to 5, and a colliding lookup is replayed. Banking by
+       bits 2 to 1 first put every aligned block in one bank, and 147 of 149
+       training writes replayed a lookup in ``uoc_half``.
+     - replayed lookups printed by every top-level run (3 of 149 writes in
+       ``uoc_half`` after the change), bank replay in ``dv/tb/bpu``; no stall
+       event counts replays (known issue)
 
 Second review
 -------------

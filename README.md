@@ -1,0 +1,125 @@
+# Natchez-FE
+
+Natchez-FE is the instruction front end of an out-of-order RV64GC server core.
+It predicts one 32-byte fetch block per cycle, keeps up to 48 blocks in a fetch
+target queue, fetches them through a 32-entry ITLB and a 32 KiB 8-way I-cache
+with an AXI4 read master, and delivers up to six micro-ops per cycle to rename
+from a 6-wide decoder. The micro-op cache is specified but not built yet.
+
+```
+            redirect, commit                         satp, priv, PMP, enable
+                  |                                          |
+   +--------------v---------------+                 +--------v--------+     L2 TLB
+   | nfe_ctrl  arbitration,       |                 | nfe_itlb        |<===> req/resp
+   |           training, events   |                 +--------^--------+
+   +----^-----------+-------------+                          | translate
+        |           | repair / train                         |
+   +----+-----------v------------------+   blocks   +--------+--------+     AXI4 AR/R
+   | nfe_bpu  s0 nfe_ubtb              |==========> | nfe_ftq         |===> nfe_icache <===> L2
+   |          s1 nfe_btb, nfe_tage,    |            | bpu, prefetch,  |        | lines
+   |             nfe_ras_ind           |            | fetch, commit   |   +----v------+
+   +-----------------------------------+            +---+-------------+   | nfe_align |--> correction
+                                                        |                 +----+------+
+                                                   +----v-----+          +-----v------+
+                                                   | nfe_uoc  |          | nfe_decode |
+                                                   | (planned)|          +-----+------+
+                                                   +----+-----+                |
+                                                   +----v----------------------v------+
+                                                   | nfe_uopq  in-order merge, 6/cycle |==> rename
+                                                   +-----------------------------------+
+```
+
+## Features
+
+- Two-stage prediction: 32-entry micro-BTB for zero-bubble taken branches,
+  4,096-entry 4-way main BTB with two branch slots per block, bimodal base of
+  8,192 counters, 32-entry return stack with per-block checkpoints.
+- Fetch target queue of 48 entries (16 to 64) in flops with prediction,
+  prefetch, fetch, commit and training pointers and repair on every redirect.
+- Commit-time training with a fixed write latency, so a reference model
+  reproduces every prediction bit for bit.
+- ITLB with Sv39 4 KiB, 2 MiB and 1 GiB pages, ASID tags and SFENCE.VMA.
+- 32 KiB VIPT I-cache, eight fill buffers, out-of-order AXI4 bursts,
+  fetch-directed prefetch.
+- Predecode with exact Sklansky target adders and early correction of direct
+  jumps, stale slots and blocks cut inside an instruction.
+- 6-wide RV64GC decode with RVC expansion and LUI or AUIPC plus ADDI fusion.
+- 48-entry micro-op queue delivering six micro-ops per cycle in FTQ order.
+
+The interface is specified in `doc/interface.rst`, the design in
+`doc/architecture.rst`, and the review of the plan in `doc/design_review.rst`.
+Software sees the stall event numbers and fault causes in `include/nfe_regs.h`.
+
+## Running
+
+The test command used by CI is `bash .ci/run`. It installs the Debian packages
+it needs and Spike into `.venv`, then runs lint, elab, the unit and top-level
+tests, and the parameter sweeps.
+
+| command | what it does |
+| --- | --- |
+| `make` | builds `obj/nfe_harness` and the programs in `sw/` |
+| `make lint` | Verilator `-Wall` and slang on the default build and every sweep end |
+| `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
+| `make test` | unit testbenches and the top-level runs listed in `dv/tests/cases/top_runs.txt` |
+| `make sweep P=UOC_SETS V="16 64"` | builds and runs the sweep tests at each value |
+| `make model` | runs the Murphi inclusion models (outside CI, needs Debian's rumur) |
+| `make synth`, `make pnr` | OpenROAD-flow-scripts on ASAP7 with `syn/config.mk` (outside CI) |
+
+`obj/nfe_harness --elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70`
+runs a program through the front end after running it in Spike.
+
+Spike is not packaged by Debian. The PyPI package `spike`, which ships the
+Spike binary, is the nearest served package and is installed into a virtual
+environment by `make spike`.
+
+## Measured results
+
+Every figure comes from a line of `dv/tests/cases/top_runs.txt`, run by
+`make test` (the harness prints the figures at the end of each run). Targets
+are the customer's.
+
+| figure | target | measured | run |
+| --- | --- | --- | --- |
+| micro-ops per cycle, 8-instruction blocks, always ready | 5.4 | 3.79 (decoder path, no micro-op cache) | `--elf sw/bb8.elf --seed 1 --ready 100` |
+| micro-ops per cycle, taken branch every 4 instructions | 3.7 | 3.52 (decoder path) | `--elf sw/bb4.elf --seed 1 --ready 100` |
+| micro-ops per cycle, 144 taken blocks of 8 | | 2.87 (decoder path) | `--elf sw/uoc_half.elf --seed 1 --ready 100` |
+| prediction bubbles per taken block predicted by the micro-BTB | 0 | 0 (max 0) on every run | all runs, e.g. `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
+| prediction bubbles per taken block predicted by the main BTB only | at most 1 | 1.0 (max 1) on every run | same |
+| redirect to first micro-op, I-cache path | 8 cycles | 7 (min and average on hits, max 8 in calltree) | `--elf sw/bb8.elf --seed 1 --ready 100`, calltree |
+| redirect to first micro-op, micro-op cache hit | 5 cycles | not measured, no micro-op cache | |
+| micro-op cache hit rate, half capacity | 95% | not measured, no micro-op cache | |
+| branch MPKI, calltree | result only | 39.7 | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
+| micro-ops per cycle, calltree | result only | 0.64 | same |
+| lookups replayed by a training write | result only | 3 of 149 writes (uoc_half), 326 of 2,314 (calltree) | same lines |
+
+Prediction bubbles are counted by the harness from the observation points:
+the cycles without an s0 write between a taken block's s0 write and the s0
+write of its target, excluding cycles of a full FTQ, an applied redirect or a
+replayed lookup, which are reported apart.
+
+Synthesis and layout (`make synth`, `make pnr`) have not completed, see the
+known issues.
+
+## Known issues
+
+Each line is a missing feature, a missed target, a failing test or a known
+weakness, with its reason. Failing tests stay in the suites and are listed in
+`dv/tests/known_failing.txt`, so that they do not fail CI.
+
+| issue | reason |
+| --- | --- |
+| micro-op cache (`nfe_uoc`) not built | planned; its queue input is tied idle and its rules are fixed in `doc/architecture.rst` and `doc/inclusion.rst` |
+| delivery targets of 5.4 and 3.7 micro-ops per cycle missed (3.79 and 3.52) | they need the micro-op cache; the decoder path delivers at most one block per cycle and six micro-ops |
+| micro-op cache hit rate and its 5-cycle redirect latency not measured | no micro-op cache |
+| TAGE tagged tables, global and folded history, history repair and the indirect table not built | planned; the bimodal base and the return stack are built |
+| PMP check not built; `pmp_execute_removed` fails | planned; the PMP inputs are unused |
+| I-cache and micro-op cache parity not built; `--parity-flips` exits with status 2 | planned |
+| a loop of more than 32 taken blocks pays one bubble per main-BTB taken block | no successor prediction in the main BTB (review case S4) |
+| no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
+| a redirect target whose bits 63 to 41 are not the sign extension of bit 40 | only bits 40 to 0 are kept, so the fault micro-op's trap value is wrong for such a target |
+| the harness back end redirects at any wrong-path micro-op | a real back end detects only resolved branches; this hides review case S1, which needs the micro-op cache |
+| the I-cache handles one demand miss at a time, and a block whose two lines both miss fills them one after the other | simpler fetch control; costs latency on cold code |
+| every fill install blocks all fetch reads in its cycle, not only the way written | simpler arbitration |
+| synthesis, timing and layout not completed | see `make synth`; the 400 MHz claim rests on the pipeline structure only |
+| coverage target not built | later |
