@@ -86,3 +86,27 @@ tb-decode: $(TB_BUILD)/decode/obj/tb_decode
 	  $< +seed=$$seed > $(TB_BUILD)/decode/run_seed$$seed.log 2>&1; \
 	done
 	@$(call tb_summary,$(TB_BUILD)/decode/run_*.log,tb-decode)
+
+# directed benches of the prediction pipeline and the target adder
+.PHONY: tb-bpu tb-sklansky
+
+$(TB_BUILD)/bpu/Vnfe_bpu_tb: dv/tb/bpu/nfe_bpu_tb.f dv/tb/bpu/nfe_bpu_tb.sv $(call TB_LIST,rtl/bpu.f) rtl/pkg/nfe_pkg.sv
+	@mkdir -p $(@D)
+	@$(TB_VERILATOR) --binary $(TB_VFLAGS) $(TB_QUICK_CXX) --top-module nfe_bpu_tb -Mdir $(@D) \
+	  -f dv/tb/bpu/nfe_bpu_tb.f > $(@D)/build.log 2>&1 \
+	  || { echo "tb-bpu: FAIL, does not build (see $(@D)/build.log)"; exit 1; }
+
+tb-bpu: $(TB_BUILD)/bpu/Vnfe_bpu_tb
+	@$(TB_BUILD)/bpu/Vnfe_bpu_tb > $(TB_BUILD)/bpu/run.log 2>&1; \
+	if grep -q 'nfe_bpu_tb passed' $(TB_BUILD)/bpu/run.log; then echo "tb-bpu: PASS"; \
+	else echo "tb-bpu: FAIL, first: $$(grep -m1 '^FAIL' $(TB_BUILD)/bpu/run.log)"; exit 1; fi
+
+$(TB_BUILD)/sklansky/Vtb_nfe_sklansky_add: rtl/common/nfe_sklansky_add.sv dv/tb/sklansky/tb_nfe_sklansky_add.sv
+	@mkdir -p $(@D)
+	@$(TB_VERILATOR) --binary $(TB_VFLAGS) $(TB_QUICK_CXX) --top-module tb_nfe_sklansky_add -Mdir $(@D) \
+	  rtl/common/nfe_sklansky_add.sv dv/tb/sklansky/tb_nfe_sklansky_add.sv > $(@D)/build.log 2>&1 \
+	  || { echo "tb-sklansky: FAIL, does not build (see $(@D)/build.log)"; exit 1; }
+
+tb-sklansky: $(TB_BUILD)/sklansky/Vtb_nfe_sklansky_add
+	@$(TB_BUILD)/sklansky/Vtb_nfe_sklansky_add > $(TB_BUILD)/sklansky/run.log 2>&1 \
+	  && echo "tb-sklansky: PASS" || { echo "tb-sklansky: FAIL (see $(TB_BUILD)/sklansky/run.log)"; exit 1; }

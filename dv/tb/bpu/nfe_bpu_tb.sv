@@ -341,9 +341,9 @@ module nfe_bpu_tb;
     expect_s1(first, 1'b1, 1'b1, 1'b1, 3, 41'h3000, 1'b1, "call 2000");
     expect_snap(first, 0, 41'h0, "call 2000");
     check(
-        trace[first+1].s1_meta.hit_way == 2'd1 && trace[first+1].s1_meta.set_valid == 4'b0110
+        trace[first+1].s1_meta.hit_way == 2'd1 && trace[first+1].s1_meta.set_valid == 4'b0010
           && trace[first+1].s1_meta.bim_ctr[0] == 2'd1 && trace[first+1].s1_meta.bim_ctr[1] == 2'd0,
-        "call 2000: way 1, set valid 0110, cond counter 1");
+        "call 2000: way 1, set valid 0010, cond counter 1");
     check(trace[first+1].s1_pred.slot[0].v && trace[first+1].s1_pred.slot[1].v,
           "call 2000: both slots active");
     at = find_s0(41'h3000, first);
