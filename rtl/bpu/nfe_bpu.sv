@@ -1,5 +1,5 @@
-// Both sizes are fixed by nfe_top. The FTQ owns its index space, and the tagged TAGE tables
-// that TAGE_TABLES sizes are not built yet, so neither is read here.
+// the FTQ owns its index space, and the tagged tables that TAGE_TABLES sizes are
+// not built yet, so neither parameter is read here
 /* verilator lint_off UNUSEDPARAM */
 module nfe_bpu #(
     parameter int unsigned FTQ_DEPTH   = nfe_pkg::FTQ_DEPTH,
@@ -24,9 +24,9 @@ module nfe_bpu #(
   localparam int unsigned LOW_W = BLOCK_BYTE_W + 1;
   localparam int unsigned HIGH_W = VA_W - LOW_W;
 
-  // Fall-through and push addresses are S + 2k with k at most 16, so they carry at most once
-  // out of the low six bits. s0 registers both high halves and every low sum to keep s1 free of
-  // adders.
+  // fall-through and push addresses are S + 2k with k at most 16, so they carry at
+  // most once out of the low six bits. s0 registers both high halves and every low
+  // sum to keep s1 free of adders.
   typedef struct packed {
     vaddr_t start;
     ftq_idx_t idx;

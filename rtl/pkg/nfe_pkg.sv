@@ -263,9 +263,9 @@ package nfe_pkg;
     resolved_t res;
   } ftq_entry_t;
 
-  // BTB set, tag, bimodal index and bank of a block start. The parcel bits are
-  // folded into the upper index bits because fall-through blocks share them, and
-  // the bank comes from the 32-byte block number so consecutive blocks rotate.
+  // parcel bits are folded into the upper index bits because fall-through blocks
+  // share them, and the bank comes from the 32-byte block number so that
+  // consecutive blocks rotate through the banks
   function automatic logic [BTB_SET_W-1:0] btb_set(vaddr_t start);
     return start[14:5] ^ {start[4:1], 6'b0};
   endfunction
