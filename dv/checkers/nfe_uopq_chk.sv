@@ -255,7 +255,9 @@ module nfe_uopq_chk
   assert property (@(posedge clk_i) disable iff (rst_i) uoc_take |-> uoc_ftq_idx_i == expect_q);
 
   // lanes packed from lane 0
+  a_dec_lanes_packed :
   assert property (@(posedge clk_i) disable iff (rst_i) dec_valid_i |-> (dec_uop_v_i & (dec_uop_v_i + 1'b1)) == '0);
+  a_uoc_lanes_packed :
   assert property (@(posedge clk_i) disable iff (rst_i) uoc_valid_i |-> (uoc_uop_v_i & (uoc_uop_v_i + 1'b1)) == '0);
 
   // presentation
@@ -271,9 +273,13 @@ module nfe_uopq_chk
   end
 
   // a followed micro-op reaches its slot unchanged, after every older one
+  a_followed_in_place :
   assert property (@(posedge clk_i) disable iff (rst_i) watch_shown && !flush_i |-> watch_in_place);
+  a_followed_stored :
   assert property (@(posedge clk_i) disable iff (rst_i) watch_q |-> watch_stored);
+  a_ring_matches_count :
   assert property (@(posedge clk_i) disable iff (rst_i) ring_ok);
+  a_expect_matches :
   assert property (@(posedge clk_i) disable iff (rst_i) expect_i == expect_q);
 `endif
 

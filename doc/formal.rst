@@ -1,0 +1,257 @@
+Formal verification
+===================
+
+The pointer and handshake rules that random simulation reaches least often are
+proved with SymbiYosys on three units: ``nfe_ftq``, ``nfe_ctrl`` and
+``nfe_uopq``. Each unit is placed alone in a formal testbench
+(``dv/formal/nfe_*_formal_top.sv``) that drives every input port from a free
+signal. The unit's bound checker is compiled with ``FORMAL`` defined, which
+selects the forms that the Yosys front end accepts. Each is a clocked
+``assert property`` or ``assume property`` of one expression, and the history
+that an implication would need is kept in checker registers. Without ``FORMAL``
+the same checker holds the concurrent assertions, which run in Verilator under
+every harness run and unit testbench. Both forms sit in one file, so a property
+is changed in one place.
+
+The first cycle of every proof is held in reset. Data registers that the design
+leaves without reset start from arbitrary values.
+
+Running the proofs
+------------------
+
+``make formal`` runs every ``.sby`` file in ``dv/formal`` at once, each in its
+own folder under ``$(BUILD)/formal``, and prints one line per proof and a
+closing count. The target fails when any proof fails, is left undecided
+(``UNKNOWN``, such as a failed induction step) or runs past 540 seconds. The
+log of each proof is ``$(BUILD)/formal/<proof>.log``, and a counterexample trace
+is written under ``$(BUILD)/formal/<proof>/engine_0``.
+
+Proofs
+------
+
+The k-induction proofs (smtbmc with yices) and the PDR proof (abc pdr) are
+complete, so every property holds in every reachable state, not only to a
+depth. For k-induction, k is the number of steps in both the base case and the
+induction step. Run times are those printed by ``make formal`` with the four
+proofs sharing an 8-core machine, where the whole target took 2 minutes and
+31 seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 10 14 10 8 10
+
+   * - proof
+     - properties
+     - size
+     - engine
+     - depth
+     - result
+     - time
+   * - ``ftq16``
+     - FTQ pointer order, training step, full refusal, commit step and
+       training progress (listed below)
+     - ``FTQ_DEPTH`` 16
+     - smtbmc yices, k-induction
+     - unbounded (k = 4)
+     - PASS
+     - 49 s
+   * - ``ftq20``
+     - as ``ftq16``
+     - ``FTQ_DEPTH`` 20
+     - smtbmc yices, k-induction
+     - unbounded (k = 4)
+     - PASS
+     - 66 s
+   * - ``ctrl``
+     - training write latency and block, redirect arbitration, halted level
+     - package sizes
+     - abc pdr
+     - unbounded
+     - PASS
+     - 9 s
+   * - ``uopq``
+     - occupancy, admission order, presentation, followed micro-op
+     - ``UOPQ_DEPTH`` 48
+     - smtbmc yices, k-induction
+     - unbounded (k = 4)
+     - PASS
+     - 151 s
+
+A power-of-two and a non-power-of-two FTQ depth are both proved, because the
+ring pointers wrap at ``FTQ_DEPTH - 1`` rather than at a power of two.
+``UOPQ_DEPTH`` is a package constant, so the queue is proved at its build
+size.
+
+Properties
+----------
+
+Each row gives the property, the checker that holds both of its forms, and the
+label of the concurrent assertion. FTQ distances are taken along the ring from
+the training pointer, with a lap bit to tell a full queue from an empty one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15 35
+
+   * - property
+     - checker
+     - concurrent assertion
+   * - Every pointer index is below ``FTQ_DEPTH``.
+     - ``nfe_ftq_chk``
+     - ``a_in_range``
+   * - training <= commit <= fetch <= prefetch <= bpu <= training +
+       ``FTQ_DEPTH``
+     - ``nfe_ftq_chk``
+     - ``a_train_le_commit``, ``a_commit_le_fetch``, ``a_fetch_le_prefetch``,
+       ``a_prefetch_le_bpu``, ``a_bpu_within_depth``
+   * - The training pointer moves by exactly one entry when training takes an
+       entry and holds otherwise, so no entry is freed before training has
+       read it.
+     - ``nfe_ftq_chk``
+     - ``a_train_only_on_take``, ``a_train_holds``
+   * - s0 is never accepted while the FTQ is full. The formal testbench lets
+       s0 write at any time, so the refusal itself is proved.
+     - ``nfe_ftq_chk``
+     - ``a_no_accept_when_full``
+   * - A flagged commit at the commit pointer moves the commit pointer in the
+       next cycle.
+     - ``nfe_ftq_chk``
+     - ``a_commit_moves``
+   * - After ``FTQ_DEPTH + 1`` quiet cycles (no commit, no redirect and every
+       offered entry taken) training has nothing left.
+     - ``nfe_ftq_chk``
+     - ``a_training_catches_up``
+   * - A BTB or bimodal write comes exactly ``TRAIN_LATENCY`` (2) cycles after
+       a training take, and its set or index is that of the entry taken then.
+     - ``nfe_ctrl_chk``
+     - ``a_btb_write_latency``, ``a_bim_write_latency``,
+       ``a_btb_write_block``, ``a_bim_write_block``
+   * - A back-end redirect is applied in the next cycle and never as a
+       predecode correction, so it wins over a correction of the same cycle.
+       A redirect is applied only after one arrived.
+     - ``nfe_ctrl_chk``
+     - ``a_backend_wins``, ``a_redirect_registered``
+   * - ``halted`` is a level that changes only with a registered redirect, and
+       no correction is applied while it is set.
+     - ``nfe_ctrl_chk``
+     - ``a_halt_level``, ``a_no_correction_while_halted``
+   * - ``flush_all`` is set for every cause except a predecode correction.
+     - ``nfe_ctrl_chk``
+     - ``a_flush_by_cause``
+   * - The micro-op count never exceeds ``UOPQ_DEPTH`` and equals a reference
+       count of micro-ops taken minus micro-ops delivered.
+     - ``nfe_uopq_chk``
+     - unnamed, first two of the file
+   * - At most one input is taken per cycle, and a block is admitted only when
+       its FTQ index is the one after the last complete block.
+     - ``nfe_uopq_chk``
+     - unnamed, admission group
+   * - Valid slots are packed from slot 0, and nothing is presented in a flush
+       cycle.
+     - ``nfe_uopq_chk``
+     - unnamed, presentation group
+   * - A followed micro-op is presented unchanged in the slot given by the
+       number of micro-ops written ahead of it and not yet delivered, so
+       micro-ops are neither lost, duplicated nor reordered.
+     - ``nfe_uopq_chk``
+     - ``a_followed_in_place``
+
+The followed micro-op is the first one written, while none is being followed,
+whose instruction bit 0 is set. Because the formal testbench drives that bit
+freely, the solver can choose any written micro-op, and the proof covers all
+of them. In simulation the checker follows such micro-ops one at a time and
+compares all of their fields.
+
+Assumptions and lemmas
+----------------------
+
+The proofs assume only what the neighbors of each unit guarantee, and each
+assumption is also checked as an assertion in simulation.
+
+=========== ==================================================================
+unit        assumption
+=========== ==================================================================
+nfe_ftq     training takes only an offered entry
+nfe_ftq     a redirect names an entry between commit and fetch, and no commit of
+            the same cycle lies past the named instruction
+nfe_ftq     commits name entries between commit and fetch, in program order
+nfe_uopq    the lanes of each input are packed from lane 0
+=========== ==================================================================
+
+Some properties are not inductive on their own and are proved together with a
+lemma that strengthens them. The uopq lemmas (write and read pointers agree
+with the count, the expected FTQ index equals the reference, and the followed
+micro-op is stored at its position) are asserted in both forms
+(``a_ring_matches_count``, ``a_expect_matches`` and ``a_followed_stored``). The FTQ lemma
+(in every quiet cycle training gains one entry on commit) uses the quiet-cycle
+counter of the formal form and has no concurrent twin.
+
+Planted faults
+--------------
+
+Each proof was run on a copy of the RTL with one line changed, and failed.
+An undecided result counts as a failure in ``make formal``. Where k-induction
+stopped at an induction step, a bounded run of the same copy gave the
+counterexample from reset shown in the last column. The wrap fault passes at
+depth 16, where it does not change the design, and fails at depth 20. Cycles
+are counted from the reset cycle, which is cycle 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 12 40
+
+   * - proof
+     - fault
+     - result
+     - counterexample
+   * - ``ftq16``
+     - ``s0_accept`` without ``!full``
+     - UNKNOWN
+     - s0 accepted while full, cycle 18
+   * - ``ftq20``
+     - pointer wrap decided on index bits 3 to 0
+     - UNKNOWN
+     - pointer order broken, cycle 7
+   * - ``ftq16``
+     - ``tr_valid`` compares training with bpu instead of commit
+     - UNKNOWN
+     - training passes commit, cycle 4
+   * - ``ctrl``
+     - BTB write enable taken from the stage-1 take
+     - FAIL
+     - BTB write one cycle early, cycle 3
+   * - ``ctrl``
+     - ``halted`` written in every cycle, not only on a back-end redirect
+     - FAIL
+     - halted drops without a redirect, cycle 5
+   * - ``ctrl``
+     - back-end fields skipped when a correction is also valid
+     - FAIL
+     - back-end redirect lost, cycle 4
+   * - ``uopq``
+     - write index not wrapped at ``UOPQ_DEPTH``
+     - UNKNOWN
+     - followed micro-op not stored at its position, cycle 9
+   * - ``uopq``
+     - micro-op cache input not held off while the decoder is taken
+     - FAIL
+     - both inputs taken in one cycle, cycle 2
+
+Not proved
+----------
+
+- Micro-op cache inclusion is not proved, because ``nfe_uoc`` is not built.
+  Its protocol is model-checked in Murphi, as described in the chapter
+  Micro-op cache inclusion.
+- FTQ entry contents and read ports (start, prediction, metadata, snapshot and
+  the s1 bypass) are left to simulation. Only the pointers are proved.
+- The FTQ is proved at depths 16 and 20, not at the build size of 48 or at 64.
+- The uopq proof carries one payload bit per micro-op, so it shows that
+  micro-ops keep their place but not that every field is copied intact. Field
+  integrity is checked by the concurrent form in simulation.
+- The ctrl proof checks when and where training writes land, not the BTB entry
+  or counter values written. Those are compared with the prediction reference
+  model in the harness runs.
+- Training progress is proved as a bound on quiet cycles. Progress while
+  commits and redirects keep arriving is not proved.
+- Stall events of ``nfe_ctrl`` are not proved.
