@@ -16,11 +16,11 @@ mkdir -p "$runs"
     for unit in tb-ftq tb-icache tb-decode tb-prim tb-bpu tb-sklansky; do
       printf '%s\tmake --no-print-directory -s %s BUILD=%s\n' "$unit" "$unit" "$build"
     done
-    list=dv/tests/cases/top_runs.txt
+    lists="dv/tests/cases/top_runs.txt dv/tests/cases/soak_runs.txt"
   else
-    list=dv/tests/cases/sweep_runs.txt
+    lists=dv/tests/cases/sweep_runs.txt
   fi
-  grep -vE '^(#|$)' "$list" | while IFS= read -r line; do
+  cat $lists | grep -vE '^(#|$)' | while IFS= read -r line; do
     printf '%s\ttimeout 900 %s/nfe_harness %s\n' "$line" "$obj" "$line"
   done
 } >"$runs/jobs.tsv"

@@ -90,10 +90,8 @@ bool parse_options(int argc, char **argv, Options &options) {
 
 // every line that holds a byte of an executed instruction, by physical address
 std::set<uint64_t> executed_lines(const Memory &elf_image, const std::vector<LogEntry> &log) {
+  // each entry is translated with the page tables as they stood when it was fetched
   Memory image = elf_image;
-  for (const LogEntry &entry : log)
-    for (const MemWrite &store : entry.stores) image.write(store.address, store.data, store.bytes);
-
   std::set<uint64_t> lines;
   uint64_t satp = 0;
   for (const LogEntry &entry : log) {
@@ -105,6 +103,7 @@ std::set<uint64_t> executed_lines(const Memory &elf_image, const std::vector<Log
     }
     for (const RegWrite &write : entry.regs)
       if (write.kind == 'c' && write.number == 0x180) satp = write.value;
+    for (const MemWrite &store : entry.stores) image.write(store.address, store.data, store.bytes);
   }
   return lines;
 }

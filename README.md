@@ -123,3 +123,5 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | every fill install blocks all fetch reads in its cycle, not only the way written | simpler arbitration |
 | synthesis, timing and layout not completed | see `make synth`; the 400 MHz claim rests on the pipeline structure only |
 | coverage target not built | later |
+| the `UOC_SETS` and `TAGE_TABLES` sweeps change no logic yet | the micro-op cache and the tagged tables that they size are not built |
+| `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
