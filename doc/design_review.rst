@@ -47,9 +47,9 @@ First review
      - The first fetch stage uses the block start only. Later stages read the
        final end from the FTQ, whose read ports bypass the s1 rewrite of the
        same cycle.
-     - random programs (blocks lengthened by an override occur where the
-       micro-BTB held a shorter block), the offset-contiguity assertion of
-       ``nfe_align_chk``; no directed test yet
+     - ``override_lengthens_line_cross``, a block crossing a line whose
+       taken branch flips direction phase by phase, random programs, and the
+       offset-contiguity assertion of ``nfe_align_chk``
    * - R4
      - A taken 32-bit branch starts at parcel 15 or at the page end and would
        be cut by its block.
