@@ -16,8 +16,7 @@ test_of() {
   case $1 in
     rtl/bpu/* | rtl/common/nfe_ram_1rw.sv) echo bpu-tb ;;
     rtl/common/nfe_sklansky_add.sv) echo sklansky-tb ;;
-    rtl/ftq/*) echo ftq-smoke ;;
-    rtl/ctrl/*) echo ftq-smoke ;;
+    rtl/ftq/* | rtl/ctrl/*) echo ftq-smoke ;;
     rtl/fetch/nfe_itlb.sv) echo fetch-smoke ;;
     rtl/fetch/*) echo tb-icache ;;
     rtl/decode/nfe_align.sv | rtl/decode/nfe_predecode.sv) echo decode-smoke ;;

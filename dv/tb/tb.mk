@@ -110,3 +110,20 @@ $(TB_BUILD)/sklansky/Vtb_nfe_sklansky_add: rtl/common/nfe_sklansky_add.sv dv/tb/
 tb-sklansky: $(TB_BUILD)/sklansky/Vtb_nfe_sklansky_add
 	@$(TB_BUILD)/sklansky/Vtb_nfe_sklansky_add > $(TB_BUILD)/sklansky/run.log 2>&1 \
 	  && echo "tb-sklansky: PASS" || { echo "tb-sklansky: FAIL (see $(TB_BUILD)/sklansky/run.log)"; exit 1; }
+
+# directed benches of single units, against the whole RTL file list
+TB_DIRECTED := tb_itlb_miss_event tb_ubtb_victim
+.PHONY: tb-directed
+
+$(TB_BUILD)/directed/%.built: dv/tb/directed/%.sv $(shell grep -hv '^-f' rtl/*.f)
+	@mkdir -p $(TB_BUILD)/directed/$*
+	@$(TB_VERILATOR) --binary $(TB_VFLAGS) $(TB_QUICK_CXX) --top-module $* -Mdir $(TB_BUILD)/directed/$* \
+	  -f rtl/nfe.f dv/tb/directed/$*.sv > $(TB_BUILD)/directed/$*/build.log 2>&1 \
+	  || { echo "tb-directed: FAIL, $* does not build (see $(TB_BUILD)/directed/$*/build.log)"; exit 1; }
+	@touch $@
+
+tb-directed: $(foreach bench,$(TB_DIRECTED),$(TB_BUILD)/directed/$(bench).built)
+	@status=0; for bench in $(TB_DIRECTED); do \
+	  $(TB_BUILD)/directed/$$bench/V$$bench > $(TB_BUILD)/directed/$$bench/run.log 2>&1; \
+	  grep -q "^PASS $$bench" $(TB_BUILD)/directed/$$bench/run.log || { status=1; echo "tb-directed: FAIL $$bench"; }; \
+	done; [ $$status -eq 0 ] && echo "tb-directed: PASS"

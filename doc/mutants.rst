@@ -1,0 +1,211 @@
+Mutation testing
+================
+
+A mutant is a deliberate test bug. It changes one line of one RTL file in a
+copy of the repository under ``build/mutants/<id>``, and the test named for it
+must then fail. No mutant is ever applied to ``rtl/``, and the design has no
+switch that turns one on. The mutants are listed in
+``dv/mutants/mutants.tsv``, whose first line says so as well.
+
+Drawing
+-------
+
+``dv/mutants/draw.sh COUNT [EXCLUDED_FILE...]`` appends COUNT rows to the
+table. It reads the RTL files of the units (``rtl/bpu``, ``rtl/ftq``,
+``rtl/ctrl``, ``rtl/fetch``, ``rtl/decode`` and ``rtl/common``). The package
+and interface files hold no unit logic and are not drawn. A line is eligible
+when it is a statement or part of one and one of the operators below changes
+it. Comments, declarations, port lists, instance connections, loop headers,
+generate blocks, system tasks and assertions are never drawn.
+
+Each eligible line takes the first operator, in the order of
+``dv/mutants/operators.txt``, that applies to it. The operator changes the
+first match on the line.
+
+================= =====================================================
+operator          change
+================= =====================================================
+and_to_or         ``&&`` becomes ``||``
+or_to_and         ``||`` becomes ``&&``
+eq_to_ne          ``==`` becomes ``!=``
+ne_to_eq          ``!=`` becomes ``==``
+lt_to_le          ``<`` becomes ``<=``
+gt_to_ge          ``>`` becomes ``>=``
+ge_to_gt          ``>=`` becomes ``>``
+drop_not          a ``!`` is removed, which inverts the condition
+swap_arms         the arms of ``? a : b`` are exchanged
+plus_to_minus     ``+`` becomes ``-``
+minus_to_plus     ``-`` becomes ``+``
+stuck_reset       a register assigned ``'0`` gets ``'1``
+flip_zero         ``1'b0`` becomes ``1'b1``
+flip_one          ``1'b1`` becomes ``1'b0``
+drop_or_term      one term of a bitwise OR is removed
+and_to_or_bit     ``&`` becomes ``|``
+xor_to_or         ``^`` becomes ``|``
+================= =====================================================
+
+A line is control logic when it holds an ``if``, names a valid bit, ready,
+pointer, lap, state, redirect, commit, training, flush, full or empty, take,
+advance or accept, stall, halt or wait, hit, miss or match, a write enable, a
+bypass, a fence, a kill, a request or a response, or sets a register to a
+constant. Every other line is datapath. Half of each draw (rounded down) comes
+from the control lines and the rest from the datapath lines.
+
+Each class is shuffled by ``shuf``, whose random source is the AES-256-CTR
+keystream of ``openssl`` over zeros with the passphrase
+``natchez-fe-mutants``. The same RTL therefore gives the same draw. A later
+draw skips lines already in the table and numbers its rows after the last
+one. Rows are never renumbered, and a row is removed only when its mutant
+does not build or its line is gone.
+
+The first draw was ``dv/mutants/draw.sh 30`` with these files excluded,
+because they were being rewritten at the time: ``nfe_icache.sv``,
+``nfe_icache_fill.sv``, ``nfe_icache_prefetch.sv``, ``nfe_decode.sv``,
+``nfe_uopq.sv``, ``nfe_top.sv``, ``nfe_arb_rr.sv``, ``nfe_fifo.sv`` and
+``nfe_skid.sv``. Later draws will add rows in these files.
+
+Table
+-----
+
+``dv/mutants/mutants.tsv`` is tab-separated, with one row per mutant.
+
+======== ==============================================================
+column   content
+======== ==============================================================
+id       number of the mutant, also its folder under ``build/mutants``
+file     RTL file
+line     line number at the draw
+unit     directory of the file under ``rtl/``
+class    ``control`` or ``data``
+operator name from ``operators.txt``
+old      text of the line at the draw, without its indentation
+new      the same text with the fault
+test     tests that must fail, separated by semicolons
+status   ``drawn``, ``killed``, ``equivalent`` or ``waived``
+note     reason for a waiver or an equivalence proof
+======== ==============================================================
+
+The test column holds one or more of these tests. Every test is built and run
+inside the copy.
+
+========================================= ==========================================
+test                                      testbench
+========================================= ==========================================
+``bpu-tb``                                ``dv/tb/bpu``, prediction pipeline
+``sklansky-tb``                           ``dv/tb/sklansky``, target adder
+``ftq-smoke``                             ``dv/tb/ftq_smoke``, FTQ with ``nfe_ctrl``
+``fetch-smoke``                           ``dv/tb/fetch_smoke``, ITLB with I-cache
+``decode-smoke``                          ``dv/tb/decode_smoke``, seeds 1 to 3
+``tb-ftq``, ``tb-icache``, ``tb-decode``  the make targets of the same name
+``case NAME``                             directed testbench ``dv/tb/directed/NAME.sv``
+``harness ARGS``                          top-level harness run ``obj/nfe_harness ARGS``
+========================================= ==========================================
+
+Running
+-------
+
+``make mutants`` runs every row, and ``make mutants MUTANT_IDS="3 7"`` runs a
+subset. Both call ``dv/mutants/run.sh``. The script first copies the
+repository, without ``build``, ``obj`` and ``.git``, to
+``build/mutants/source``, so that edits made during the run reach no mutant.
+Each mutant then gets its own copy of that snapshot. The script checks that
+the line still contains the old text exactly, replaces it with the new text,
+builds each test and runs it. ``run.sh clean`` runs every test of the table on
+an unchanged copy, and all of them must pass there.
+
+=============== =========================================================
+result          condition
+=============== =========================================================
+killed          a test exits non-zero or prints a line starting with
+                ``FAIL``, ``%Error`` or ``%Fatal``, which includes a failed
+                assertion and the harness cycle watchdog
+survived        every test passes
+build error     the copy does not build, which is no kill
+line gone       the line no longer holds the old text, which is no kill
+timeout         a test runs past ``MUTANT_TIMEOUT`` seconds of wall clock,
+                which is no kill
+=============== =========================================================
+
+The script prints one line per mutant and then
+``N killed, N survived, N not run``. It exits non-zero when a survivor is
+neither waived nor proved equivalent, or when a mutant was not run.
+
+================== =================== ==========================================
+variable           default             meaning
+================== =================== ==========================================
+``MUTANT_JOBS``    4                   mutants run at the same time
+``MUTANT_THREADS`` 2                   build threads per mutant
+``MUTANT_TIMEOUT`` 1200                wall-clock limit of one test run, seconds
+``MUTANT_ROOT``    ``build/mutants``   folder of the copies
+``SPIKE``          ``.venv/bin/spike`` Spike binary for the harness
+================== =================== ==========================================
+
+A survivor first gets another existing test. If none kills it, it gets a new
+directed test, or it is proved equivalent with ``eqy`` or ``mcy``. At most two
+rows can be waived, each with its reason in the note column.
+
+Results
+-------
+
+The 30 rows of the first draw were run with ``MUTANT_JOBS=4`` and
+``MUTANT_THREADS=2`` on an 8-core machine, together with ``run.sh clean``.
+Every test passed on the unchanged copy. The run took 8 minutes 39 seconds of
+wall clock. The mutants took 9 to 133 seconds each, most of it in the build,
+and the harness rows were the slowest.
+
+======= ======= ====== ======== =======
+unit    control data   killed   waived
+======= ======= ====== ======== =======
+bpu     3       3      5        1
+ctrl    4       2      5        1
+decode  5       10     15       0
+fetch   2       0      2        0
+ftq     1       0      1        0
+total   15      15     28       2
+======= ======= ====== ======== =======
+
+No row was removed, no mutant was equivalent, and no mutant failed to build
+or ran into the time limit.
+
+Four rows survived the test first named for them and are killed by the test
+below. Rows 8, 13 and 20 needed a new directed testbench, and row 10 is killed
+by an existing harness run.
+
+=== ================================================ ========================================
+id  fault                                            test that kills it
+=== ================================================ ========================================
+8   the ITLB miss event is high whenever no walk is  ``tb_itlb_miss_event.sv``, which checks
+    stale, also with no walk outstanding             the event against the walks it starts
+10  training inserts into an entry with one valid    the harness with ``--random 5000``, whose
+    slot as if both were valid, and drops one        model checks every BTB write
+13  a micro-BTB hit returns an empty entry           ``tb_ubtb_victim.sv``, which reads back
+                                                     each entry it wrote
+20  a full micro-BTB always replaces entry 0         ``tb_ubtb_victim.sv``, which checks that
+                                                     the entry used last survives a
+                                                     replacement
+=== ================================================ ========================================
+
+Both waived faults change the design only on states that cannot be reached.
+No ``eqy`` proof was run for them, because each mutant differs from the design
+for input values that only the contents of the BTB rule out, and a proof would
+need that invariant as well.
+
+=== ===========================================================================
+id  reason for the waiver
+=== ===========================================================================
+4   ``insert_slot`` compares the end offsets of two valid slots. The two valid
+    slots of a BTB entry never share an end offset, because a branch is
+    inserted only when it matched neither slot, so ``>=`` and ``>`` keep the
+    same slot.
+28  The compare with the block limit changes only for a slot that ends exactly
+    at the limit. Training writes a slot only with an end offset below the
+    limit of its start, and starts that share a BTB entry share their limit,
+    because set and tag hold start bits 30 to 1.
+=== ===========================================================================
+
+The rows of ``nfe_bpu``, ``nfe_ubtb`` and ``nfe_ras_ind`` are checked by the
+harness or by directed testbenches rather than by ``bpu-tb``. That testbench
+fails on the unchanged design since the BTB way of a new entry comes from the
+block address (``btb_victim``), so it cannot kill a mutant. The ``tb-ftq``
+target also failed on the unchanged design when the first draw was run, so
+the FTQ row uses ``ftq-smoke``.
