@@ -46,15 +46,17 @@ from a 6-wide decoder. The micro-op cache is specified but not built yet.
 - 6-wide RV64GC decode with RVC expansion and LUI or AUIPC plus ADDI fusion.
 - 48-entry micro-op queue delivering six micro-ops per cycle in FTQ order.
 
-The interface is specified in `doc/interface.rst`, the design in
-`doc/architecture.rst`, and the review of the plan in `doc/design_review.rst`.
+The interface is specified in `doc/interface.rst` and the design in
+`doc/architecture.rst`. `doc/design_review.rst` keeps the review of the plan,
+`doc/inclusion.rst` the micro-op cache inclusion protocol and its Murphi models,
+`doc/formal.rst` the proofs and `doc/mutants.rst` the planted-fault table.
 Software sees the stall event numbers and fault causes in `include/nfe_regs.h`.
 
 ## Running
 
 The test command used by CI is `bash .ci/run`. It installs the Debian packages
-it needs and Spike into `.venv`, then runs lint, elab, the unit and top-level
-tests, and the parameter sweeps.
+it needs and Spike into `.venv`, then runs lint, elab, the proofs, the unit and
+top-level tests, the parameter sweeps and the mutant table.
 
 | command | what it does |
 | --- | --- |
@@ -63,6 +65,8 @@ tests, and the parameter sweeps.
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches and the top-level runs listed in `dv/tests/cases/top_runs.txt` |
 | `make sweep P=UOC_SETS V="16 64"` | builds and runs the sweep tests at each value |
+| `make formal` | SymbiYosys proofs of FTQ ordering and progress, training latency and queue integrity |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy and runs its test |
 | `make model` | runs the Murphi inclusion models (outside CI, needs Debian's rumur) |
 | `make synth`, `make pnr` | OpenROAD-flow-scripts on ASAP7 with `syn/config.mk` (outside CI) |
 
