@@ -125,7 +125,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | the harness back end redirects at any wrong-path micro-op | a real back end detects only resolved branches; this hides review case S1, which needs the micro-op cache |
 | the I-cache handles one demand miss at a time, and a block whose two lines both miss fills them one after the other | simpler fetch control; costs latency on cold code |
 | every fill install blocks all fetch reads in its cycle, not only the way written | simpler arbitration |
-| synthesis, timing and layout not completed | see `make synth`; the 400 MHz claim rests on the pipeline structure only |
+| synthesis, timing and layout not completed | `make synth` was run twice on the full design. The first run stopped because the micro-op queue was inferred as a 17,280-bit memory, which was then moved to flops. The second passed elaboration and memory mapping and was ended after more than an hour in ABC mapping of `nfe_icache`, whose flop tag array is read through wide set multiplexers. There is no cell count or timing figure, and the 400 MHz claim rests on the pipeline structure only |
 | coverage target not built | later |
 | the `UOC_SETS` and `TAGE_TABLES` sweeps change no logic yet | the micro-op cache and the tagged tables that they size are not built |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
