@@ -278,7 +278,7 @@ bit   event                    counted cycle
 4     override bubble          s1 overrides the s0 prediction
 5     predecode correction     a correction is applied
 6     redirect recovery        between a registered redirect and the next delivered micro-op
-7     FTQ full                 prediction stalls on a full FTQ
+7     FTQ full                 prediction stalls on a full FTQ, not counted during a debug halt
 8     queue full               a producer waits for room in the micro-op queue
 ===== ======================== ====================================================
 

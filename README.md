@@ -129,3 +129,21 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | coverage target not built | later |
 | the `UOC_SETS` and `TAGE_TABLES` sweeps change no logic yet | the micro-op cache and the tagged tables that they size are not built |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
+
+Weaknesses found by the unit designers, the verifiers and the runs, none of
+which fails a test:
+
+| weakness | effect |
+| --- | --- |
+| a 32-bit instruction completed from the next block goes to the decoder as its own group | one extra cycle per straddling block on the decoder path |
+| the predecode stage finds boundaries, computes 16 targets and ranks lanes in one cycle, and the decode ready path still runs through decode's second stage into align and the I-cache | not timed, see synthesis |
+| a taken end that falls on the second parcel of an instruction started in the previous block raises no predecode correction | the back end resolves it as a mispredict |
+| an illegal instruction ends its block and carries its own prediction fields, which are 0 unless it was the block's last instruction | the fault micro-op is still precise |
+| the FTQ trusts the back end to commit in order and to name live entries | only the bound checker catches a protocol error |
+| a mispredict that names an entry after its flagged micro-op committed may reach training too late | that entry's outcome is not trained |
+| the micro-BTB keeps full 41-bit tags and targets | about 2,800 flops |
+| the harness commits a micro-op only after its successor is delivered, does not compare `rvc` and `br` of fetch-fault micro-ops, and does not check `arprot` bit 0, the L2 TLB request ASID or stall events 1 to 8 | those fields rest on unit tests and review |
+| the prediction model does not check return-stack contents after a mid-run reset, and no test shows the lookup-visibility rule at a same-cycle write | a fault there could go unseen |
+| the pipeline Murphi model folds align and the two decode stages into two stages | see `doc/inclusion.rst` |
+| the FTQ proofs run at depths 16 and 20 only, and the queue proof carries one payload bit | see `doc/formal.rst` |
+| mutants 4 and 28 are waived by reasoning, without an eqy proof, and the first draw left out files that were being changed | see `doc/mutants.rst` |
