@@ -306,36 +306,36 @@ has it, except that an integer rd or rs1 or rs2 equal to x0 is not valid. A
 floating-point register is valid whenever the format has it. When a field is
 not valid its number and its floating-point flag are 0.
 
-============================================ ========= ===== ===== ===== ===== =====
-instruction group                            fu        rd    rs1   rs2   rs3   imm
-============================================ ========= ===== ===== ===== ===== =====
-LUI, AUIPC                                   ALU (0)   x     .     .     .     U
-JAL                                          JUMP (2)  x     .     .     .     J
-JALR                                         JUMP (2)  x     x     .     .     I
-BEQ to BGEU                                  BRANCH(1) .     x     x     .     B
-LB to LWU, LD                                LOAD (5)  x     x     .     .     I
-FLW, FLD                                     LOAD (5)  f     x     .     .     I
-SB to SD                                     STORE (6) .     x     x     .     S
-FSW, FSD                                     STORE (6) .     x     f     .     S
-OP-IMM, OP-IMM-32                            ALU (0)   x     x     .     .     I
-OP, OP-32 without M                          ALU (0)   x     x     x     .     0
-MUL, MULH, MULHSU, MULHU, MULW               MUL (3)   x     x     x     .     0
-DIV, DIVU, REM, REMU and their W forms       DIV (4)   x     x     x     .     0
-LR                                           AMO (7)   x     x     .     .     0
-SC, AMOs                                     AMO (7)   x     x     x     .     0
-FMADD, FMSUB, FNMSUB, FNMADD                 FMA (9)   f     f     f     f     0
-FDIV, FSQRT                                  FDIV (10) f     f     f/.   .     0
-FADD, FSUB, FMUL, FSGNJ*, FMIN, FMAX         FPU (8)   f     f     f     .     0
-FCVT between S and D                         FPU (8)   f     f     .     .     0
-FEQ, FLT, FLE                                FPU (8)   x     f     f     .     0
-FCVT to integer, FMV.X.W, FMV.X.D, FCLASS    FPU (8)   x     f     .     .     0
-FCVT from integer, FMV.W.X, FMV.D.X          FPU (8)   f     x     .     .     0
-CSRRW, CSRRS, CSRRC                          CSR (11)  x     x     .     .     Z
-CSRRWI, CSRRSI, CSRRCI                       CSR (11)  x     .     .     .     Z
-FENCE, FENCE.I                               FENCE(12) .     .     .     .     0
-SFENCE.VMA                                   FENCE(12) .     x     x     .     0
-ECALL, EBREAK, MRET, SRET, WFI               SYSTEM(13) .    .     .     .     0
-============================================ ========= ===== ===== ===== ===== =====
+============================================ ========== ===== ===== ===== ===== =====
+instruction group                            fu         rd    rs1   rs2   rs3   imm
+============================================ ========== ===== ===== ===== ===== =====
+LUI, AUIPC                                   ALU (0)    x     .     .     .     U
+JAL                                          JUMP (2)   x     .     .     .     J
+JALR                                         JUMP (2)   x     x     .     .     I
+BEQ to BGEU                                  BRANCH(1)  .     x     x     .     B
+LB to LWU, LD                                LOAD (5)   x     x     .     .     I
+FLW, FLD                                     LOAD (5)   f     x     .     .     I
+SB to SD                                     STORE (6)  .     x     x     .     S
+FSW, FSD                                     STORE (6)  .     x     f     .     S
+OP-IMM, OP-IMM-32                            ALU (0)    x     x     .     .     I
+OP, OP-32 without M                          ALU (0)    x     x     x     .     0
+MUL, MULH, MULHSU, MULHU, MULW               MUL (3)    x     x     x     .     0
+DIV, DIVU, REM, REMU and their W forms       DIV (4)    x     x     x     .     0
+LR                                           AMO (7)    x     x     .     .     0
+SC, AMOs                                     AMO (7)    x     x     x     .     0
+FMADD, FMSUB, FNMSUB, FNMADD                 FMA (9)    f     f     f     f     0
+FDIV, FSQRT                                  FDIV (10)  f     f     f/.   .     0
+FADD, FSUB, FMUL, FSGNJ*, FMIN, FMAX         FPU (8)    f     f     f     .     0
+FCVT between S and D                         FPU (8)    f     f     .     .     0
+FEQ, FLT, FLE                                FPU (8)    x     f     f     .     0
+FCVT to integer, FMV.X.W, FMV.X.D, FCLASS    FPU (8)    x     f     .     .     0
+FCVT from integer, FMV.W.X, FMV.D.X          FPU (8)    f     x     .     .     0
+CSRRW, CSRRS, CSRRC                          CSR (11)   x     x     .     .     Z
+CSRRWI, CSRRSI, CSRRCI                       CSR (11)   x     .     .     .     Z
+FENCE, FENCE.I                               FENCE(12)  .     .     .     .     0
+SFENCE.VMA                                   FENCE(12)  .     x     x     .     0
+ECALL, EBREAK, MRET, SRET, WFI               SYSTEM(13) .     .     .     .     0
+============================================ ========== ===== ===== ===== ===== =====
 
 In the table x is an integer register, f a floating-point register and a dot a
 field that is not used. FSQRT has no rs2. The immediates are the standard I, S,
