@@ -107,8 +107,12 @@ instruction if it executed.
 
 The two single-cycle loops are the micro-BTB loop (tag match, target select,
 next-start select) and the s1 override (macro clock-to-output, tag compare,
-counter select, slot and target select, next-start select). Both are kept free
-of adders. Fall-through starts are computed in s0 from the registered start.
+counter select, slot and target select, next-start select). The s1 override
+has no adder, because the fall-through starts of s1 are computed in s0 from the
+registered start. The micro-BTB loop has one, the sequential next start of s0,
+which runs beside the tag match. The override also gates the s0 write, so its
+path continues through the FTQ bypass to the enables of the I-cache data
+macros. That path has not been timed.
 
 Fetch target queue
 ------------------

@@ -191,10 +191,17 @@ FENCE.I, SFENCE.VMA or context-change redirect. The front end releases an entry
 when a flagged micro-op of it commits, when a micro-op of a younger entry
 commits, or when an exception or interrupt redirect names it. A debug halt
 keeps the entry it names until the redirect that ends the halt names it again.
-The
-FTQ has room for ``FTQ_DEPTH`` entries between the oldest unreleased entry and
-the prediction point, so a back end that never commits stops prediction once
-the FTQ is full.
+An
+entry is freed once training has read it, at most one per cycle after its
+release. The FTQ has room for ``FTQ_DEPTH`` entries between the oldest entry not
+yet freed and the prediction point, so a back end that never commits stops
+prediction once the FTQ is full.
+
+A mispredict, FENCE.I, SFENCE.VMA or context-change redirect must arrive no
+later than the cycle in which its named micro-op commits. Commits of that cycle
+are handled first. A redirect that names an entry already released in an
+earlier cycle is a protocol error, which the bound checker of ``nfe_ftq``
+reports.
 
 AXI4 read master
 ~~~~~~~~~~~~~~~~

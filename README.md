@@ -142,6 +142,8 @@ which fails a test:
 | the FTQ trusts the back end to commit in order and to name live entries | only the bound checker catches a protocol error |
 | a mispredict that names an entry after its flagged micro-op committed may reach training too late | that entry's outcome is not trained |
 | the micro-BTB keeps full 41-bit tags and targets | about 2,800 flops |
+| the s1 override gates the s0 write, so its path runs on through the FTQ bypass to the I-cache data macro enables, and the s1 end reaches the I-cache line-crossing test through the FTQ read bypass | the longest paths of the design, not timed |
+| an inclusive redirect at a 32-bit instruction on the last parcel before a page end sets the entry's end one parcel past the block limit | no stage reads that end afterwards, since training uses the recorded redirect |
 | the harness commits a micro-op only after its successor is delivered, does not compare `rvc` and `br` of fetch-fault micro-ops, and does not check `arprot` bit 0, the L2 TLB request ASID or stall events 1 to 8 | those fields rest on unit tests and review |
 | the prediction model does not check return-stack contents after a mid-run reset, and no test shows the lookup-visibility rule at a same-cycle write | a fault there could go unseen |
 | the pipeline Murphi model folds align and the two decode stages into two stages | see `doc/inclusion.rst` |
