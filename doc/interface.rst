@@ -259,7 +259,9 @@ port                        width meaning
 =========================== ===== ================================================
 
 One walk is outstanding at a time. The request holds its VPN and ASID until
-``tlb_req_ready_i``. The response comes one or more cycles after the request
+``tlb_req_ready_i``. The walker takes the root table from ``satp_i`` in the
+cycle it accepts the request, so a walk and the ASID it is installed under
+always belong to the same context. The response comes one or more cycles after the request
 was accepted, always accepted, with no ready. The walker uses the root table of
 ``satp_i`` and reports a page fault for an invalid PTE, a reserved W-without-R
 leaf, a non-leaf PTE at level 0 and a misaligned superpage. It reports the leaf

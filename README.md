@@ -142,6 +142,9 @@ which fails a test:
 | the FTQ trusts the back end to commit in order and to name live entries | only the bound checker catches a protocol error |
 | a mispredict that names an entry after its flagged micro-op committed may reach training too late | that entry's outcome is not trained |
 | the micro-BTB keeps full 41-bit tags and targets | about 2,800 flops |
+| the I-cache tag stage does the ITLB match, two 64-to-1 reads of the flop tag array, 16 tag compares, the way select and the parcel rotate in one cycle, and the PLRU state is rewritten per set | the likely cause of the slow ABC mapping; the fix is to read the tag rows and translate in the launch cycle, register them, and update one PLRU row with a decoded enable |
+| `nfe_align` reads the FTQ prediction, runs 16 predecoders and target adders and ranks the lanes in one cycle | not timed; registering the prediction beside the block data and a prefix-count rank would shorten it |
+| the prefetcher treats a fill buffer discarded by FENCE.I as covering its line, and every install blocks a fetch launch even when it is dropped | performance only |
 | the s1 override gates the s0 write, so its path runs on through the FTQ bypass to the I-cache data macro enables, and the s1 end reaches the I-cache line-crossing test through the FTQ read bypass | the longest paths of the design, not timed |
 | an inclusive redirect at a 32-bit instruction on the last parcel before a page end sets the entry's end one parcel past the block limit | no stage reads that end afterwards, since training uses the recorded redirect |
 | the harness commits a micro-op only after its successor is delivered, does not compare `rvc` and `br` of fetch-fault micro-ops, and does not check `arprot` bit 0, the L2 TLB request ASID or stall events 1 to 8 | those fields rest on unit tests and review |
