@@ -52,7 +52,7 @@ nfe_itlb           built, PMP check not built
 nfe_icache         built, parity not built
 nfe_align          built
 nfe_decode         built
-nfe_uoc            not built, its queue input is tied idle
+nfe_uoc            being built
 nfe_uopq           built
 ================== ==============================================================
 
@@ -202,11 +202,13 @@ to the redirect path.
 Micro-op cache
 --------------
 
-The micro-op cache is not built yet. Its rules are fixed here so that the
-units already built keep them.
+``nfe_uoc`` holds aligned 32-byte windows in ``UOC_SETS`` sets of six ways
+with six micro-ops per line, up to three lines per window, virtually tagged
+with ASID. It sits beside the I-cache path and never replaces it: every block
+still leaves the I-cache tag stage translated and PMP-checked, and the micro-op
+cache decides per block whether it streams the block or the decoder delivers
+it.
 
-- It holds aligned 32-byte windows in ``UOC_SETS`` sets of six ways with six
-  micro-ops per line, up to three lines per window, virtually tagged with ASID.
 - It is kept a subset of the I-cache. Every I-cache line that is replaced or
   invalidated removes every window holding its bytes in the same cycle, and a
   window whose last instruction crosses into the next line records both lines.
@@ -220,6 +222,45 @@ units already built keep them.
   ``nfe_align`` reports where that instruction ends, and the next block is
   looked up at that offset, so one page-crossing instruction does not keep the
   code after it out of the cache.
+
+Fetch-side handshake
+~~~~~~~~~~~~~~~~~~~~
+
+The micro-op cache talks to the fetch path through three interfaces.
+
+================================ =========================== ==============================================
+interface                        direction                   contents
+================================ =========================== ==============================================
+``nfe_uoc_lookup_if``            ``nfe_icache`` to ``nfe_uoc`` every block in the cycle it leaves the I-cache
+                                                             tag stage (``valid``), with its FTQ index,
+                                                             start, final prediction, fault, translation
+                                                             (translated, ASID, page level, global) and
+                                                             the set and way of the one or two lines that
+                                                             hold it
+``nfe_uoc_align_if`` (``dec_*``) ``nfe_uoc`` to ``nfe_align`` the path of each looked-up block, in fetch
+                                                             order: ``dec_hit`` (streamed by the micro-op
+                                                             cache) and ``dec_skip`` (first parcel is the
+                                                             tail of an instruction streamed with the
+                                                             previous block); ``dec_pop`` takes it
+``nfe_uoc_align_if`` (``str_*``) ``nfe_align`` to ``nfe_uoc`` for each decoded block, whether its last
+                                                             instruction continues in the next block
+``nfe_uop_wr_if`` (monitor)      decoder output              decoded micro-ops as the skid buffer accepts
+                                                             them, which the build buffer collects
+``nfe_uop_wr_if`` (producer)     ``nfe_uoc`` to ``nfe_uopq`` streamed micro-ops, up to eight per cycle
+================================ =========================== ==============================================
+
+Every block reaches ``nfe_align`` from the I-cache, hit or miss. ``nfe_align``
+takes a block only together with the head decision of the same FTQ index and
+pops both in one cycle. For a hit it delivers none of the block's micro-ops.
+It uses the block's first parcel (or its fault) only to complete a 32-bit
+instruction that began in the previous, decoded block, which then ends that
+block. For a miss with ``dec_skip`` it treats the first parcel as the tail of
+an instruction it never saw. The decision for a block may depend on the
+straddle report of the previous decoded block, which ``nfe_align`` gives no
+later than the cycle in which it pops that block, so the handshake cannot
+deadlock. A block with a fault never hits. Every redirect empties the decision
+queue, the build buffer and the stream output, because all of them hold blocks
+younger than the named instruction.
 
 Commit and training
 -------------------

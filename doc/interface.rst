@@ -283,7 +283,7 @@ bit   event                    counted cycle
 0     delivery bubble          ``uop_ready_i`` high and no micro-op presented
 1     I-cache miss             a demand fetch waits for a fill
 2     ITLB miss                a demand fetch waits for a walk
-3     UOC miss                 a block goes through the decoder (0 until the UOC exists)
+3     UOC miss                 a block goes through the decoder (``dec_pop`` without ``dec_hit``)
 4     override bubble          s1 overrides the s0 prediction
 5     predecode correction     a correction is applied
 6     redirect recovery        between a registered redirect and the next delivered micro-op
@@ -586,6 +586,9 @@ signal                         meaning in the cycle it is high
 ``u_ftq_ctrl_if.tr_take``      training step of ``tr_idx`` with the entry ``tr_entry``
 ``u_train_if.btb_we``          BTB write of ``btb_entry`` to ``btb_set``, ``btb_way``
 ``u_train_if.bim_we``          counter writes of ``bim_ctr`` at ``bim_idx``
+``u_uoc_align_if.dec_pop``     the fetch path takes block ``dec_ftq_idx``, streamed by the
+                               micro-op cache when ``dec_hit`` is high and decoded otherwise
+``u_uoc_wr_if.valid``          with ``u_uoc_wr_if.ready``, streamed micro-ops enter the queue
 ============================== =================================================================
 
 ``s0_snap`` is the return-stack pointer and top before the written block, so

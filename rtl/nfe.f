@@ -14,6 +14,8 @@ rtl/if/nfe_fetch_block_if.sv
 rtl/if/nfe_inst_if.sv
 rtl/if/nfe_uop_wr_if.sv
 rtl/if/nfe_inval_if.sv
+rtl/if/nfe_uoc_lookup_if.sv
+rtl/if/nfe_uoc_align_if.sv
 -f rtl/common.f
 -f rtl/bpu.f
 -f rtl/ftq.f

@@ -12,6 +12,7 @@ module nfe_icache
     nfe_axi_rd_if.master axi,
     nfe_fetch_block_if.icache blk,
     nfe_inval_if.icache inval,
+    nfe_uoc_lookup_if.icache uoc_lookup,
     output logic ev_miss_o
 );
 
@@ -379,6 +380,20 @@ module nfe_icache
   assign out_push = f2_done && !flush;
   assign stop = out_push && f2_fault;
 
+  // every block that leaves the tag stage is looked up in the micro-op cache
+  assign uoc_lookup.valid = out_push;
+  assign uoc_lookup.ftq_idx = f2_idx_q;
+  assign uoc_lookup.start = f2_start_q;
+  assign uoc_lookup.pred = ftq_rd.pred;
+  assign uoc_lookup.fault = f2_fault;
+  assign uoc_lookup.translated = (csr.satp[63:60] == SATP_SV39) && (csr.priv != PRIV_M);
+  assign uoc_lookup.asid = csr.satp[59:44];
+  assign uoc_lookup.level = itlb_fetch.level;
+  assign uoc_lookup.global_page = itlb_fetch.global_page;
+  assign uoc_lookup.line_cross = f2_cross;
+  assign uoc_lookup.line_set = f2_out.line_set;
+  assign uoc_lookup.line_way = f2_out.line_way;
+
   // the head stays queued until its tag stage is done, so a launch reads the entry behind it
   nfe_fifo #(
       .WIDTH($bits(pend_t)),
@@ -604,7 +619,7 @@ module nfe_icache
   assign unused = ^{
     csr.enable,
     csr.boot_addr,
-    csr.satp,
+    csr.satp[43:0],
     csr.pmpcfg,
     csr.pmpaddr,
     redirect.ftq_idx,
@@ -621,7 +636,6 @@ module nfe_icache
     redirect.sfence_rs2_zero,
     redirect.halted,
     ftq_rd.start,
-    ftq_rd.pred,
     ftq.pf_idx,
     ftq.pf_pred,
     pend_empty,

@@ -164,7 +164,7 @@ module nfe_icache_prefetch
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{itlb.cause, pf_start_i[VA_W-1:12], pf_start_i[0]};
+  assign unused = ^{itlb.cause, itlb.level, itlb.global_page, pf_start_i[VA_W-1:12], pf_start_i[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -31,6 +31,8 @@ module nfe_itlb
     logic [PPN_W-1:0] ppn;
     logic fault;
     logic [CAUSE_W-1:0] cause;
+    logic [1:0] level;
+    logic global_page;
   } answer_t;
 
   typedef enum logic [1:0] {
@@ -121,8 +123,10 @@ module nfe_itlb
       answer.hit   = 1'b1;
       answer.fault = 1'b1;
     end else if (|match) begin
-      answer.hit   = 1'b1;
-      answer.ppn   = page_ppn(found.ppn, found.level, vpn[17:0]);
+      answer.hit = 1'b1;
+      answer.ppn = page_ppn(found.ppn, found.level, vpn[17:0]);
+      answer.level = found.level;
+      answer.global_page = found.global_page;
       answer.fault = !(found.exec && found.accessed && (is_user ? found.user : !found.user));
     end
     return answer;
@@ -151,11 +155,15 @@ module nfe_itlb
   assign fetch_port.ppn = fetch_answer.ppn;
   assign fetch_port.fault = fetch_answer.fault;
   assign fetch_port.cause = fetch_answer.cause;
+  assign fetch_port.level = fetch_answer.level;
+  assign fetch_port.global_page = fetch_answer.global_page;
 
   assign prefetch_port.hit = prefetch_answer.hit;
   assign prefetch_port.ppn = prefetch_answer.ppn;
   assign prefetch_port.fault = prefetch_answer.fault;
   assign prefetch_port.cause = prefetch_answer.cause;
+  assign prefetch_port.level = prefetch_answer.level;
+  assign prefetch_port.global_page = prefetch_answer.global_page;
 
   // sfence.vma
   logic sfence;

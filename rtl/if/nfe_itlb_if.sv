@@ -8,8 +8,28 @@ interface nfe_itlb_if;
   logic [PPN_W-1:0] ppn;
   logic fault;
   logic [CAUSE_W-1:0] cause;
+  logic [1:0] level;
+  logic global_page;
 
-  modport itlb(input req, input vaddr, output hit, output ppn, output fault, output cause);
+  modport itlb(
+      input req,
+      input vaddr,
+      output hit,
+      output ppn,
+      output fault,
+      output cause,
+      output level,
+      output global_page
+  );
 
-  modport fetch(output req, output vaddr, input hit, input ppn, input fault, input cause);
+  modport fetch(
+      output req,
+      output vaddr,
+      input hit,
+      input ppn,
+      input fault,
+      input cause,
+      input level,
+      input global_page
+  );
 endinterface

@@ -18,4 +18,6 @@ interface nfe_uop_wr_if;
   );
 
   modport uopq(input valid, output ready, input uop_v, input uop, input ftq_idx, input block_end);
+
+  modport monitor(input valid, input ready, input uop_v, input uop, input ftq_idx, input block_end);
 endinterface

@@ -120,6 +120,7 @@ module nfe_top
   nfe_uop_wr_if u_queue_wr_if ();
   nfe_uop_wr_if u_uoc_wr_if ();
   nfe_inval_if u_inval_if ();
+  nfe_uoc_lookup_if u_uoc_lookup_if ();
 
   uop_t [DELIVER_W-1:0] uop;
 
@@ -174,6 +175,24 @@ module nfe_top
   assign u_uoc_wr_if.uop = '0;
   assign u_uoc_wr_if.ftq_idx = '0;
   assign u_uoc_wr_if.block_end = 1'b0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic uoc_unused;
+  assign uoc_unused = ^{
+    u_uoc_lookup_if.valid,
+    u_uoc_lookup_if.ftq_idx,
+    u_uoc_lookup_if.start,
+    u_uoc_lookup_if.pred,
+    u_uoc_lookup_if.fault,
+    u_uoc_lookup_if.translated,
+    u_uoc_lookup_if.asid,
+    u_uoc_lookup_if.level,
+    u_uoc_lookup_if.global_page,
+    u_uoc_lookup_if.line_cross,
+    u_uoc_lookup_if.line_set,
+    u_uoc_lookup_if.line_way
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
   nfe_ctrl #(
       .FTQ_DEPTH(FTQ_DEPTH)
@@ -261,6 +280,7 @@ module nfe_top
       .axi(u_axi_if.master),
       .blk(u_fetch_block_if.icache),
       .inval(u_inval_if.icache),
+      .uoc_lookup(u_uoc_lookup_if.icache),
       .ev_miss_o(ev_icache_miss)
   );
 

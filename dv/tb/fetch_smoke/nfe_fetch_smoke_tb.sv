@@ -18,6 +18,7 @@ module nfe_fetch_smoke_tb;
   nfe_axi_rd_if u_axi_if ();
   nfe_fetch_block_if u_blk_if ();
   nfe_inval_if u_inval_if ();
+  nfe_uoc_lookup_if u_uoc_lookup_if ();
 
   logic ev_itlb_miss;
   logic ev_icache_miss;
@@ -45,6 +46,7 @@ module nfe_fetch_smoke_tb;
       .axi(u_axi_if.master),
       .blk(u_blk_if.icache),
       .inval(u_inval_if.icache),
+      .uoc_lookup(u_uoc_lookup_if.icache),
       .ev_miss_o(ev_icache_miss)
   );
 

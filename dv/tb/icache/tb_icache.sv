@@ -21,6 +21,7 @@ module tb_icache
   nfe_axi_rd_if axi_if ();
   nfe_fetch_block_if blk_if ();
   nfe_inval_if inval_if ();
+  nfe_uoc_lookup_if uoc_lookup_if ();
 
   nfe_icache dut (
       .clk_i(clk),
@@ -34,6 +35,7 @@ module tb_icache
       .axi(axi_if.master),
       .blk(blk_if.icache),
       .inval(inval_if.icache),
+      .uoc_lookup(uoc_lookup_if.icache),
       .ev_miss_o(ev_miss)
   );
 
@@ -161,10 +163,14 @@ module tb_icache
     itlb_fetch_if.ppn = itlb_fetch_if.vaddr[PA_W-1:12];
     itlb_fetch_if.fault = itlb_fetch_if.hit && itlb_fetch_if.vaddr[VA_W-1];
     itlb_fetch_if.cause = EXC_INSTR_ACCESS_FAULT;
+    itlb_fetch_if.level = 2'd0;
+    itlb_fetch_if.global_page = 1'b0;
     itlb_prefetch_if.hit = tlb_hit(itlb_prefetch_if.vaddr);
     itlb_prefetch_if.ppn = itlb_prefetch_if.vaddr[PA_W-1:12];
     itlb_prefetch_if.fault = itlb_prefetch_if.hit && itlb_prefetch_if.vaddr[VA_W-1];
     itlb_prefetch_if.cause = EXC_INSTR_ACCESS_FAULT;
+    itlb_prefetch_if.level = 2'd0;
+    itlb_prefetch_if.global_page = 1'b0;
   end
 
   // ftq stub, entry index is the block sequence modulo 48
