@@ -288,6 +288,50 @@ void Backend::observe(const Ports &ports, uint64_t cycle) {
   }
 }
 
+uint64_t Backend::uop_length(const Delivered &uop) {
+  return uop.count == 2 ? 8 : (uop.uop.rvc ? 2 : 4);
+}
+
+uint64_t Backend::predicted_next(const Delivered &uop) {
+  return uop.last && uop.pred_taken ? uop.pred_target : uop.uop.pc + uop_length(uop);
+}
+
+bool Backend::in_flow(const Delivered &uop, uint64_t next) {
+  if (uop.uop.fault) return false;
+  if (next == uop.uop.pc + uop_length(uop)) return true;
+  switch (uop.uop.br) {
+    case BR_COND:
+    case BR_JUMP:
+    case BR_CALL:
+      return next == uop.uop.pc + uop.uop.imm;
+    case BR_IND:
+    case BR_ICALL:
+    case BR_RET:
+      return true;
+    default:
+      return false;
+  }
+}
+
+std::string Backend::program_name() const {
+  if (options_.random_count) return "--random " + std::to_string(options_.random_count);
+  return options_.elf;
+}
+
+void Backend::stream_error(const Ports &ports, unsigned slot, uint64_t cycle, const Delivered &previous,
+                           uint64_t spike_next) {
+  const RefUop &seen = ports.uop[slot];
+  uint64_t predicted = predicted_next(previous);
+  bool fall_through = spike_next == previous.uop.pc + uop_length(previous);
+  fail(cycle, "front-end error: program " + program_name() + " seed " + std::to_string(options_.seed) + ", pc " +
+                  hex(previous.uop.pc) + " (ftq " + std::to_string(previous.ftq_idx) + " offset " +
+                  std::to_string(previous.offset) + (previous.last ? " last" : "") + ", predicted " +
+                  (previous.last && previous.pred_taken ? "taken" : "not taken") + " to " + hex(predicted) +
+                  ", Spike's next pc " + hex(spike_next) + " is its " + (fall_through ? "fall-through" : "branch target") +
+                  "): expected the next micro-op at " + hex(predicted) + ", seen " + hex(seen.pc) + " (ftq " +
+                  std::to_string(ports.uop_ftq_idx[slot]) + " offset " + std::to_string(ports.uop_offset[slot]) + ")");
+}
+
 void Backend::wrong_path(const Ports &ports, unsigned slot, uint64_t cycle) {
   const LogEntry &entry = log_[next_log_];
   const RefUop &seen = ports.uop[slot];
@@ -299,8 +343,7 @@ void Backend::wrong_path(const Ports &ports, unsigned slot, uint64_t cycle) {
   }
 
   Delivered &last = inflight_.back();
-  uint64_t length = last.count == 2 ? 8 : (last.uop.rvc ? 2 : 4);
-  uint64_t predicted = last.last ? last.pred_target : last.uop.pc + length;
+  uint64_t predicted = predicted_next(last);
   if (predicted == entry.pc) {
     fail(cycle, "micro-ops lost or corrupted: after " + hex(last.uop.pc) + " (ftq " + std::to_string(last.ftq_idx) +
                     " offset " + std::to_string(last.offset) + (last.last ? " last" : "") + ") predicting " +
@@ -326,6 +369,25 @@ void Backend::check_uop(const Ports &ports, unsigned slot, uint64_t cycle) {
   }
   const LogEntry &entry = log_[next_log_];
   RefUop seen = ports.uop[slot];
+
+  // the successor must sit at the previous micro-op's own predicted next PC wherever Spike's next PC is
+  // its fall-through or branch target, because a back end only redirects on a wrong prediction
+  if (!after_redirect_ && !inflight_.empty()) {
+    const Delivered &previous = inflight_.back();
+    if (previous.log_index + previous.count == next_log_ && previous.action == ACT_NONE &&
+        in_flow(previous, entry.pc)) {
+      uint64_t predicted = predicted_next(previous);
+      if (seen.pc != predicted) {
+        stream_error(ports, slot, cycle, previous, entry.pc);
+        return;
+      }
+      if (predicted != entry.pc) {
+        wrong_path(ports, slot, cycle);
+        return;
+      }
+    }
+  }
+
   if (seen.pc != entry.pc) {
     wrong_path(ports, slot, cycle);
     return;

@@ -59,6 +59,12 @@ class Backend {
   uint64_t next_pc(size_t index) const;
   void check_uop(const Ports &ports, unsigned slot, uint64_t cycle);
   void wrong_path(const Ports &ports, unsigned slot, uint64_t cycle);
+  static uint64_t uop_length(const Delivered &uop);
+  static uint64_t predicted_next(const Delivered &uop);
+  static bool in_flow(const Delivered &uop, uint64_t next);
+  std::string program_name() const;
+  void stream_error(const Ports &ports, unsigned slot, uint64_t cycle, const Delivered &previous,
+                    uint64_t spike_next);
 
   const Options &options_;
   const std::vector<LogEntry> &log_;
