@@ -231,6 +231,7 @@ void Backend::drive(Ports &ports, uint64_t cycle) {
     send(ports, cycle, RD_MISPREDICT, named, next_pc(named.log_index + named.count - 1));
     mispredict_.valid = false;
     stats_.mispredicts++;
+    stats_.mispredict_cycles.push_back(cycle);
   }
   drive_csrs(ports);
 }
@@ -240,6 +241,7 @@ void Backend::observe(const Ports &ports, uint64_t cycle) {
   bool any = false;
   for (unsigned i = 0; i < kSlots; i++) any |= ports.uop_valid[i];
   if (ports.uop_ready && !any) stats_.bubble_cycles++;
+  if (!ports.uop_ready) stats_.ready_low_cycles.push_back(cycle);
 
   // event outputs are registered, so they show the previous cycle
   bool bubble = ports.uop_ready && !any;
@@ -272,6 +274,7 @@ void Backend::observe(const Ports &ports, uint64_t cycle) {
     stats_.latency_sum += latency;
     stats_.latency_min = std::min(stats_.latency_min, latency);
     stats_.latency_max = std::max(stats_.latency_max, latency);
+    uoc_latency_sample(latency, ports.uop_ftq_idx[0]);
     latency_open_ = false;
   }
 
@@ -511,6 +514,8 @@ void Backend::check_uop(const Ports &ports, unsigned slot, uint64_t cycle) {
   next_log_ += count;
   after_redirect_ = false;
   stats_.uops++;
+  if (stats_.uops_at.size() <= cycle) stats_.uops_at.resize(cycle + 1);
+  stats_.uops_at[cycle]++;
   if (seen.fault) stats_.fault_uops++;
   if (seen.fused) stats_.fused++;
   if (action != ACT_NONE) dropping_ = true;

@@ -15,6 +15,8 @@ struct Stats {
   uint64_t interrupts = 0, debug_halts = 0, exceptions = 0;
   uint64_t fault_uops = 0;
   uint64_t fused = 0;
+  std::vector<uint8_t> uops_at;
+  std::vector<uint64_t> mispredict_cycles, ready_low_cycles, reset_cycles;
 };
 
 class Backend {

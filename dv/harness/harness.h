@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <cstdio>
 #include <deque>
 #include <map>
 #include <random>
@@ -235,6 +236,14 @@ class L2Tlb {
   unsigned req_asid_ = 0;
   uint64_t walks_ = 0;
 };
+
+// stall events and micro-op cache measurements from the ports and the observation points
+void events_reset(uint64_t cycle);
+void events_observe(const Ports &ports, uint64_t cycle);
+bool events_final(std::string &err);
+void events_report(FILE *out);
+void uoc_report(FILE *out);
+void uoc_latency_sample(uint64_t latency, unsigned ftq_idx);
 
 // hooks for further checkers, weak so that a build may leave them out
 void harness_hook_reset();

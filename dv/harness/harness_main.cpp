@@ -108,6 +108,42 @@ std::set<uint64_t> executed_lines(const Memory &elf_image, const std::vector<Log
   return lines;
 }
 
+// the latest 20,000-cycle window with uop_ready_i always high, no mispredict redirect and no reset
+void sustained_delivery(const Stats &stats) {
+  constexpr uint64_t kWindow = 20000;
+  std::vector<uint64_t> stops = stats.mispredict_cycles;
+  stops.insert(stops.end(), stats.ready_low_cycles.begin(), stats.ready_low_cycles.end());
+  stops.insert(stops.end(), stats.reset_cycles.begin(), stats.reset_cycles.end());
+  std::sort(stops.begin(), stops.end());
+  uint64_t last = stats.uops_at.size();
+  while (last && !stats.uops_at[last - 1]) last--;
+  uint64_t end = last;
+  bool found = false;
+  for (;;) {
+    if (end < kWindow) break;
+    auto inside = std::lower_bound(stops.begin(), stops.end(), end - kWindow);
+    if (inside == stops.end() || *inside >= end) {
+      found = true;
+      break;
+    }
+    // move the window to end at the last stop inside it
+    auto before = std::lower_bound(stops.begin(), stops.end(), end);
+    end = *(before - 1);
+  }
+  if (!found) {
+    std::printf("sustained delivery       not measured: no 20,000-cycle window with uop_ready_i high and no "
+                "mispredict redirect or reset\n");
+    return;
+  }
+  uint64_t uops = 0;
+  for (uint64_t c = end - kWindow; c < end; c++) uops += stats.uops_at[c];
+  std::printf("sustained delivery       %.3f micro-ops per cycle in cycles %llu to %llu (targets at least 5.4 with "
+              "8-instruction blocks, 3.7 with a taken branch every 4)\n",
+              double(uops) / double(kWindow), (unsigned long long)(end - kWindow), (unsigned long long)(end - 1));
+  std::printf("  window of 20,000 cycles with uop_ready_i high and no mispredict redirect or reset, ending at the "
+              "last such cycle\n");
+}
+
 struct ResetWindow {
   uint64_t start, end;
 };
@@ -191,6 +227,8 @@ int main(int argc, char **argv) {
     ports.rst = in_reset;
 
     if (in_reset && cycle == resets[window].start) {
+      events_reset(cycle);
+      stats.reset_cycles.push_back(cycle);
       memory.reset();
       axi.reset();
       tlb.reset();
@@ -246,6 +284,7 @@ int main(int argc, char **argv) {
       std::string problem = axi.observe(ports, cycle);
       if (problem.empty()) problem = tlb.observe(ports, cycle);
       if (!problem.empty()) failure = "cycle " + std::to_string(cycle) + ": " + problem;
+      events_observe(ports, cycle);
       backend.observe(ports, cycle);
       if (backend.failed() && failure.empty()) failure = backend.error();
     }
@@ -282,6 +321,8 @@ int main(int argc, char **argv) {
   stats.cycles = cycle + 1;
 
   if (failure.empty() && harness_hook_final && !harness_hook_final(err)) failure = err;
+  std::string event_error;
+  if (!events_final(event_error) && failure.empty()) failure = event_error;
 
   // results
   auto ratio = [](uint64_t a, uint64_t b) { return b ? double(a) / double(b) : 0.0; };
@@ -314,14 +355,8 @@ int main(int argc, char **argv) {
     std::printf("prediction bubbles       n/a\n");
     std::printf("replayed lookups         n/a\n");
   }
-  if (stats.latency_count)
-    std::printf("redirect latency         I-cache path min %llu avg %.2f max %llu over %llu redirects, UOC path n/a\n",
-                (unsigned long long)stats.latency_min, ratio(stats.latency_sum, stats.latency_count),
-                (unsigned long long)stats.latency_max, (unsigned long long)stats.latency_count);
-  else
-    std::printf("redirect latency         none measured\n");
-  std::printf("  counted from the cycle redirect_valid_i is high to the first micro-op presented\n");
-  std::printf("micro-op cache hit rate  n/a\n");
+  uoc_report(stdout);
+  sustained_delivery(stats);
   std::printf("branch MPKI              %.3f (%llu mispredict redirects)\n",
               1000.0 * ratio(stats.mispredicts, stats.committed), (unsigned long long)stats.mispredicts);
   std::printf("redirects                %llu (exceptions %llu, interrupts %llu, debug halts %llu)\n",
@@ -330,6 +365,7 @@ int main(int argc, char **argv) {
   std::printf("AXI reads %llu, error lines %llu, L2 TLB walks %llu, fault micro-ops %llu\n",
               (unsigned long long)axi.reads(), (unsigned long long)axi.error_lines(),
               (unsigned long long)tlb.walks(), (unsigned long long)stats.fault_uops);
+  events_report(stdout);
   if (pred_model_stats) pred_model_stats(stdout);
   if (options.axi_errors && axi.error_lines() == 0 && failure.empty())
     failure = "--axi-errors asked for, but no line could be given an error";

@@ -1,0 +1,76 @@
+module nfe_event_monitor
+  import nfe_pkg::*;
+#(
+    parameter int unsigned FTQ_DEPTH = nfe_pkg::FTQ_DEPTH
+) (
+    input logic clk_i,
+    input logic rst_i,
+    nfe_bpu_ftq_if bpu_ftq,
+    nfe_redirect_if redirect,
+    nfe_ftq_ctrl_if ftq_ctrl,
+`ifdef NFE_UOC_OBSERVE
+    nfe_uoc_align_if uoc_align,
+`endif
+    nfe_uop_wr_if uoc_wr
+);
+
+  import "DPI-C" function void nfe_event_dpi_sample(
+    input int unsigned ftq_depth,
+    input bit reset,
+    input bit s0_wr,
+    input int unsigned s0_idx,
+    input bit s1_override,
+    input bit redirect_valid,
+    input int unsigned redirect_cause,
+    input int unsigned redirect_idx,
+    input bit tr_take,
+    input int unsigned tr_idx,
+    input bit uoc_present,
+    input bit dec_pop,
+    input int unsigned dec_idx,
+    input bit dec_hit,
+    input bit uoc_wr_valid,
+    input bit uoc_wr_ready,
+    input int unsigned uoc_wr_count
+  );
+
+  logic dec_pop;
+  logic dec_hit;
+  logic [FTQ_IDX_W-1:0] dec_idx;
+  logic uoc_present;
+
+`ifdef NFE_UOC_OBSERVE
+  assign uoc_present = 1'b1;
+  assign dec_pop = uoc_align.dec_pop;
+  assign dec_hit = uoc_align.dec_hit;
+  assign dec_idx = uoc_align.dec_ftq_idx;
+`else
+  assign uoc_present = 1'b0;
+  assign dec_pop = 1'b0;
+  assign dec_hit = 1'b0;
+  assign dec_idx = '0;
+`endif
+
+  // values of the cycle that ends at this edge
+  always @(posedge clk_i) begin
+    nfe_event_dpi_sample(FTQ_DEPTH, rst_i, bpu_ftq.s0_wr, 32'(bpu_ftq.s0_idx), bpu_ftq.s1_override,
+                         redirect.valid, 32'(redirect.cause), 32'(redirect.ftq_idx), ftq_ctrl.tr_take,
+                         32'(ftq_ctrl.tr_idx), uoc_present, dec_pop, 32'(dec_idx), dec_hit, uoc_wr.valid,
+                         uoc_wr.ready, 32'($countones(uoc_wr.uop_v)));
+  end
+
+endmodule
+
+bind nfe_top nfe_event_monitor #(
+    .FTQ_DEPTH(FTQ_DEPTH)
+) u_event_monitor (
+    .clk_i(clk_i),
+    .rst_i(rst_i),
+    .bpu_ftq(u_bpu_ftq_if),
+    .redirect(u_redirect_if),
+    .ftq_ctrl(u_ftq_ctrl_if),
+`ifdef NFE_UOC_OBSERVE
+    .uoc_align(u_uoc_align_if),
+`endif
+    .uoc_wr(u_uoc_wr_if)
+);
