@@ -3,8 +3,18 @@
 
 #include "harness.h"
 
+namespace {
+
+constexpr uint64_t kHoldCycles = 40;
+constexpr uint64_t kIcacheSets = 64;
+constexpr size_t kIcacheWays = 8;
+
+}  // namespace
+
 void AxiSlave::reset() {
   outstanding_.clear();
+  timed_.clear();
+  timed_now_ = false;
   presented_ = -1;
   ar_pending_ = false;
   arready_ = false;
@@ -22,8 +32,11 @@ void AxiSlave::drive(Ports &ports, uint64_t cycle) {
   // a beat stays on the bus until it is taken
   if (presented_ < 0) {
     std::vector<int> candidates;
-    for (size_t i = 0; i < outstanding_.size(); i++)
-      if (outstanding_[i].ready_cycle <= cycle) candidates.push_back(int(i));
+    for (size_t i = 0; i < outstanding_.size(); i++) {
+      const Read &read = outstanding_[i];
+      bool held = hold_last_ && read.beat == 3 && cycle < read.ready_cycle + kHoldCycles;
+      if (read.ready_cycle <= cycle && !held) candidates.push_back(int(i));
+    }
     if (!candidates.empty() && (rng_() % 100) < 85) presented_ = candidates[rng_() % candidates.size()];
   }
 
@@ -42,8 +55,55 @@ void AxiSlave::drive(Ports &ports, uint64_t cycle) {
   }
 }
 
+// a held last beat replaces whatever was chosen, which is safe because rready is high out of reset
+void AxiSlave::align_with_redirect(Ports &ports, uint64_t cycle) {
+  timed_now_ = false;
+  if (!hold_last_ || !ports.redirect_valid || ports.redirect_cause == RD_FENCE_I) return;
+  for (size_t i = 0; i < outstanding_.size(); i++) {
+    const Read &read = outstanding_[i];
+    if (read.beat != 3 || read.ready_cycle > cycle) continue;
+    presented_ = int(i);
+    std::memcpy(ports.rdata, read.data + 48, 16);
+    ports.rvalid = true;
+    ports.rid = read.id;
+    ports.rresp = (read.error && read.error_beat == 3) ? read.resp : 0;
+    ports.rlast = true;
+    timed_now_ = true;
+    return;
+  }
+}
+
 std::string AxiSlave::observe(const Ports &ports, uint64_t cycle) {
   char text[200];
+
+  // a line returned with a redirect is installed, so it is not read again until it can have been replaced
+  if (ports.redirect_valid && ports.redirect_cause == RD_FENCE_I) timed_.clear();
+  if (ports.arvalid && ports.arready) {
+    uint64_t set = (ports.araddr / kLineBytes) % kIcacheSets;
+    for (auto timed = timed_.begin(); timed != timed_.end();) {
+      if (timed->address == ports.araddr) {
+        std::snprintf(text, sizeof text,
+                      "AXI line 0x%llx, whose last beat returned with the redirect of cycle %llu, is read again "
+                      "before it can have been replaced: the fill was not installed",
+                      (unsigned long long)timed->address, (unsigned long long)timed->cycle);
+        return text;
+      }
+      if ((timed->address / kLineBytes) % kIcacheSets == set) timed->others.insert(ports.araddr);
+      if (timed->others.size() >= kIcacheWays)
+        timed = timed_.erase(timed);
+      else
+        ++timed;
+    }
+  }
+  if (timed_now_) {
+    if (!(ports.redirect_valid && ports.rvalid && ports.rready && ports.rlast)) {
+      std::snprintf(text, sizeof text, "AXI last beat timed against a redirect was not taken in the redirect's cycle");
+      return text;
+    }
+    const Read &read = outstanding_[size_t(presented_)];
+    if (!read.error) timed_.push_back({read.address, cycle, {}});
+    timed_returns_++;
+  }
 
   if (ports.rvalid && ports.rready && presented_ >= 0) {
     Read &read = outstanding_[size_t(presented_)];

@@ -417,6 +417,12 @@ void events_report(FILE *out) {
   }
 }
 
+bool uoc_hit_rate(double &percent) {
+  if (!state.uoc_present || !state.pops) return false;
+  percent = 100.0 * double(state.hits) / double(state.pops);
+  return true;
+}
+
 void uoc_report(FILE *out) {
   auto ratio = [](uint64_t a, uint64_t b) { return b ? double(a) / double(b) : 0.0; };
   if (!state.uoc_present) {

@@ -114,6 +114,10 @@ struct Options {
   unsigned axi_errors = 0;
   std::vector<uint64_t> reset_at;
   unsigned parity_flips = 0;
+  bool fill_at_redirect = false;
+  double expect_delivery = 0;
+  double expect_hit_rate = 0;
+  unsigned uoc_parity_flips = 0;
   bool quiet = false;
   std::string work_dir;
 };
@@ -187,6 +191,10 @@ class AxiSlave {
   // returns an empty string or a protocol error
   std::string observe(const Ports &ports, uint64_t cycle);
   void set_error_budget(unsigned lines, const std::set<uint64_t> &executed_lines);
+  // hold each last beat for a redirect and return it in the redirect's cycle
+  void hold_last_beats(bool on) { hold_last_ = on; }
+  void align_with_redirect(Ports &ports, uint64_t cycle);
+  uint64_t timed_returns() const { return timed_returns_; }
   uint64_t reads() const { return reads_; }
   uint64_t error_lines() const { return error_set_.size(); }
 
@@ -214,6 +222,15 @@ class AxiSlave {
   std::set<uint64_t> executed_lines_;
   std::set<uint64_t> error_set_;
   uint64_t reads_ = 0;
+
+  struct Timed {
+    uint64_t address, cycle;
+    std::set<uint64_t> others;
+  };
+  bool hold_last_ = false;
+  bool timed_now_ = false;
+  uint64_t timed_returns_ = 0;
+  std::vector<Timed> timed_;
 };
 
 class L2Tlb {
@@ -243,6 +260,7 @@ void events_observe(const Ports &ports, uint64_t cycle);
 bool events_final(std::string &err);
 void events_report(FILE *out);
 void uoc_report(FILE *out);
+bool uoc_hit_rate(double &percent);
 void uoc_latency_sample(uint64_t latency, unsigned ftq_idx);
 
 // hooks for further checkers, weak so that a build may leave them out

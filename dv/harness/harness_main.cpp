@@ -34,7 +34,9 @@ void usage() {
   std::fprintf(stderr,
                "usage: nfe_harness (--elf FILE | --random N) [--seed S] [--resolve A:B] [--ready P]\n"
                "                   [--max-cycles C] [--interrupts N] [--debug-halts N] [--axi-errors N]\n"
-               "                   [--reset-at C1,C2,...] [--parity-flips N] [--quiet]\n");
+               "                   [--reset-at C1,C2,...] [--parity-flips N] [--quiet]\n"
+               "                   [--fill-at-redirect] [--uoc-parity-flips N] [--expect-delivery UOPS]\n"
+               "                   [--expect-hit-rate PERCENT]\n");
 }
 
 bool parse_options(int argc, char **argv, Options &options) {
@@ -43,6 +45,10 @@ bool parse_options(int argc, char **argv, Options &options) {
     if (name.rfind("+", 0) == 0) continue;
     if (name == "--quiet") {
       options.quiet = true;
+      continue;
+    }
+    if (name == "--fill-at-redirect") {
+      options.fill_at_redirect = true;
       continue;
     }
     if (i + 1 >= argc) return false;
@@ -68,6 +74,12 @@ bool parse_options(int argc, char **argv, Options &options) {
       options.axi_errors = unsigned(number);
     else if (name == "--parity-flips" && numeric)
       options.parity_flips = unsigned(number);
+    else if (name == "--uoc-parity-flips" && numeric)
+      options.uoc_parity_flips = unsigned(number);
+    else if (name == "--expect-delivery")
+      options.expect_delivery = std::strtod(value.c_str(), nullptr);
+    else if (name == "--expect-hit-rate")
+      options.expect_hit_rate = std::strtod(value.c_str(), nullptr);
     else if (name == "--resolve") {
       unsigned low = 0, high = 0;
       if (std::sscanf(value.c_str(), "%u:%u", &low, &high) != 2 || low > high) return false;
@@ -109,7 +121,7 @@ std::set<uint64_t> executed_lines(const Memory &elf_image, const std::vector<Log
 }
 
 // the latest 20,000-cycle window with uop_ready_i always high, no mispredict redirect and no reset
-void sustained_delivery(const Stats &stats) {
+double sustained_delivery(const Stats &stats) {
   constexpr uint64_t kWindow = 20000;
   std::vector<uint64_t> stops = stats.mispredict_cycles;
   stops.insert(stops.end(), stats.ready_low_cycles.begin(), stats.ready_low_cycles.end());
@@ -133,7 +145,7 @@ void sustained_delivery(const Stats &stats) {
   if (!found) {
     std::printf("sustained delivery       not measured: no 20,000-cycle window with uop_ready_i high and no "
                 "mispredict redirect or reset\n");
-    return;
+    return -1;
   }
   uint64_t uops = 0;
   for (uint64_t c = end - kWindow; c < end; c++) uops += stats.uops_at[c];
@@ -142,6 +154,7 @@ void sustained_delivery(const Stats &stats) {
               double(uops) / double(kWindow), (unsigned long long)(end - kWindow), (unsigned long long)(end - 1));
   std::printf("  window of 20,000 cycles with uop_ready_i high and no mispredict redirect or reset, ending at the "
               "last such cycle\n");
+  return double(uops) / double(kWindow);
 }
 
 struct ResetWindow {
@@ -192,6 +205,8 @@ int main(int argc, char **argv) {
   }
   Memory memory;
   if (!memory.load_elf(options.elf, err)) return finish(false, err);
+  if (options.uoc_parity_flips)
+    return finish(false, "--uoc-parity-flips cannot run: this build has no micro-op cache flip hook");
 
   // golden log
   std::string log_path = options.work_dir + "/spike.log";
@@ -206,6 +221,7 @@ int main(int argc, char **argv) {
   L2Tlb tlb(memory, rng);
   Backend backend(options, log, boot, memory, rng, stats);
   if (options.axi_errors) axi.set_error_budget(options.axi_errors, executed_lines(memory, log));
+  axi.hold_last_beats(options.fill_at_redirect);
 
   std::vector<ResetWindow> resets;
   resets.push_back({0, kInitialReset});
@@ -264,6 +280,7 @@ int main(int argc, char **argv) {
       axi.drive(ports, cycle);
       tlb.drive(ports, cycle);
       backend.drive(ports, cycle);
+      axi.align_with_redirect(ports, cycle);
     }
 
     dut->evaluate(ports);
@@ -356,7 +373,21 @@ int main(int argc, char **argv) {
     std::printf("replayed lookups         n/a\n");
   }
   uoc_report(stdout);
-  sustained_delivery(stats);
+  double delivery = sustained_delivery(stats);
+  if (options.expect_delivery > 0 && failure.empty() && delivery < options.expect_delivery) {
+    char text[160];
+    std::snprintf(text, sizeof text, "sustained delivery %s, target at least %.2f micro-ops per cycle",
+                  delivery < 0 ? "not measured" : std::to_string(delivery).c_str(), options.expect_delivery);
+    failure = text;
+  }
+  double hit_rate = 0;
+  if (options.expect_hit_rate > 0 && failure.empty()) {
+    if (!uoc_hit_rate(hit_rate))
+      failure = "micro-op cache hit rate cannot be measured in this build";
+    else if (hit_rate < options.expect_hit_rate)
+      failure = "micro-op cache hit rate " + std::to_string(hit_rate) + "%, target at least " +
+                std::to_string(options.expect_hit_rate) + "%";
+  }
   std::printf("branch MPKI              %.3f (%llu mispredict redirects)\n",
               1000.0 * ratio(stats.mispredicts, stats.committed), (unsigned long long)stats.mispredicts);
   std::printf("redirects                %llu (exceptions %llu, interrupts %llu, debug halts %llu)\n",
@@ -367,6 +398,12 @@ int main(int argc, char **argv) {
               (unsigned long long)tlb.walks(), (unsigned long long)stats.fault_uops);
   events_report(stdout);
   if (pred_model_stats) pred_model_stats(stdout);
+  if (options.fill_at_redirect) {
+    std::printf("fills timed to a redirect %llu (last beat in the cycle redirect_valid_i is high)\n",
+                (unsigned long long)axi.timed_returns());
+    if (axi.timed_returns() == 0 && failure.empty())
+      failure = "--fill-at-redirect asked for, but no fill returned in the cycle of a redirect";
+  }
   if (options.axi_errors && axi.error_lines() == 0 && failure.empty())
     failure = "--axi-errors asked for, but no line could be given an error";
   return finish(failure.empty(), failure);
