@@ -320,10 +320,9 @@ void events_observe(const Ports &ports, uint64_t cycle) {
   ftq_step(s);
   note(EV_FTQ_FULL, at, full, seen[EV_FTQ_FULL], false);
 
-  // queue full: a waiting streamed write must count, and a full queue presents micro-ops
-  bool uoc_waits = s.uoc_wr_valid && !s.uoc_wr_ready;
-  state.counted[EV_QUEUE_FULL] += uoc_waits;
-  if (uoc_waits && !seen[EV_QUEUE_FULL]) note(EV_QUEUE_FULL, at, true, false, false);
+  // queue full: a full queue presents micro-ops; a streamed write held back by ready may also wait
+  // for its turn in FTQ order, so it bounds nothing
+  state.counted[EV_QUEUE_FULL] += seen[EV_QUEUE_FULL] && p_any;
   if (seen[EV_QUEUE_FULL] && !p_any) note(EV_QUEUE_FULL, at, false, true, false);
 
   if (s.uoc_wr_valid && s.uoc_wr_ready) {
@@ -404,7 +403,7 @@ void events_report(FILE *out) {
       "bit-exact",
       "bit-exact, debug halts included",
       "bit-exact, an entry is free from the cycle after its training step",
-      "streamed write waiting implies high, high implies a micro-op presented"};
+      "high only while a micro-op is presented"};
   for (unsigned e = 0; e < kEvents; e++) {
     if (e == EV_UOC && !state.uoc_present) {
       std::fprintf(out, "  %u %-22s %8llu  not checked: no u_uoc_align_if observation point in this build\n", e,
