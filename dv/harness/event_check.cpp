@@ -59,7 +59,18 @@ struct Window {
 
 struct LatencyStats {
   uint64_t count = 0, sum = 0, min = ~0ull, max = 0;
+  std::map<uint64_t, uint64_t> histogram;
+  uint64_t mode() const {
+    uint64_t best = 0, seen = 0;
+    for (const auto &entry : histogram)
+      if (entry.second > seen) {
+        best = entry.first;
+        seen = entry.second;
+      }
+    return best;
+  }
   void add(uint64_t value) {
+    histogram[value]++;
     count++;
     sum += value;
     min = std::min(min, value);
@@ -438,12 +449,12 @@ void uoc_report(FILE *out) {
       std::fprintf(out, "  %-22s none measured (target at most %u)\n", name, target);
       return;
     }
-    std::fprintf(out, "  %-22s min %llu avg %.2f max %llu over %llu redirects (target at most %u)%s\n", name,
-                 (unsigned long long)l.min, ratio(l.sum, l.count), (unsigned long long)l.max,
-                 (unsigned long long)l.count, target, l.max > target ? ", MISSED" : "");
+    std::fprintf(out, "  %-22s min %llu avg %.2f max %llu, most often %llu, over %llu redirects (target at most %u)%s\n",
+                 name, (unsigned long long)l.min, ratio(l.sum, l.count), (unsigned long long)l.max,
+                 (unsigned long long)l.mode(), (unsigned long long)l.count, target, l.max > target ? ", MISSED" : "");
   };
-  std::fprintf(out, "redirect latency         from redirect_valid_i to the first micro-op at the queue head, by the "
-                    "path of its block\n");
+  std::fprintf(out, "redirect latency         cycles from the one with redirect_valid_i high to the one presenting the "
+                    "first micro-op, by the path of its block (I-cache misses included)\n");
   line(state.uoc_present ? "micro-op cache hit" : "micro-op cache hit n/a", state.latency_hit, 5);
   line("I-cache and decoder", state.latency_decoded, 8);
 }
