@@ -22,6 +22,9 @@ Backend::Backend(const Options &options, const std::vector<LogEntry> &log, const
     : options_(options), log_(log), boot_(boot), memory_(memory), rng_(rng), stats_(stats) {
   for (unsigned i = 0; i < options.interrupts; i++) interrupt_points_.push_back(1 + rng_() % std::max<size_t>(log.size() - 1, 1));
   for (unsigned i = 0; i < options.debug_halts; i++) halt_points_.push_back(1 + rng_() % std::max<size_t>(log.size() - 1, 1));
+  // the closing self-loop that Spike runs until it polls tohost is left out of the hit rate
+  spin_start_ = log.size();
+  while (spin_start_ > 1 && log[spin_start_ - 1].pc == log.back().pc) spin_start_--;
   std::sort(interrupt_points_.begin(), interrupt_points_.end());
   std::sort(halt_points_.begin(), halt_points_.end());
   reset();
@@ -513,6 +516,7 @@ void Backend::check_uop(const Ports &ports, unsigned slot, uint64_t cycle) {
 
   next_log_ += count;
   after_redirect_ = false;
+  if (next_log_ < spin_start_) uoc_delivered(idx);
   stats_.uops++;
   if (stats_.uops_at.size() <= cycle) stats_.uops_at.resize(cycle + 1);
   stats_.uops_at[cycle]++;

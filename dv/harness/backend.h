@@ -77,6 +77,7 @@ class Backend {
   std::string error_;
 
   size_t next_log_ = 0;
+  size_t spin_start_ = 0;
   size_t committed_log_ = 0;
   std::deque<Delivered> inflight_;
   bool dropping_ = false;

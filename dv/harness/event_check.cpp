@@ -114,6 +114,8 @@ struct State {
   // micro-op cache
   uint64_t pops = 0, hits = 0, streamed_uops = 0, uoc_wr_cycles = 0;
   std::map<unsigned, bool> path_of;
+  std::map<unsigned, bool> counted_pop;
+  uint64_t correct_blocks = 0, correct_hits = 0;
   LatencyStats latency_hit, latency_decoded;
 };
 
@@ -199,7 +201,10 @@ extern "C" void nfe_event_dpi_sample(unsigned int ftq_depth, svBit reset, svBit 
   s.uoc_wr_count = uoc_wr_count;
   state.depth = ftq_depth;
   state.uoc_present = uoc_present;
-  if (!reset && dec_pop) state.path_of[dec_idx] = dec_hit;
+  if (!reset && dec_pop) {
+    state.path_of[dec_idx] = dec_hit;
+    state.counted_pop[dec_idx] = false;
+  }
 }
 
 void events_reset(uint64_t cycle) {
@@ -221,6 +226,7 @@ void events_reset(uint64_t cycle) {
   state.ar_waiting = false;
   state.walk_open = false;
   state.path_of.clear();
+  state.counted_pop.clear();
   state.reset_cycles.push_back(cycle);
   state.expect_first_read = true;
 }
@@ -344,6 +350,15 @@ void events_observe(const Ports &ports, uint64_t cycle) {
   state.previous = ports;
 }
 
+// a popped block counts once, when its first correct-path micro-op is delivered
+void uoc_delivered(unsigned ftq_idx) {
+  auto found = state.counted_pop.find(ftq_idx);
+  if (found == state.counted_pop.end() || found->second) return;
+  found->second = true;
+  state.correct_blocks++;
+  state.correct_hits += state.path_of[ftq_idx];
+}
+
 void uoc_latency_sample(uint64_t latency, unsigned ftq_idx) {
   auto found = state.path_of.find(ftq_idx);
   if (state.uoc_present && found != state.path_of.end() && found->second)
@@ -428,8 +443,8 @@ void events_report(FILE *out) {
 }
 
 bool uoc_hit_rate(double &percent) {
-  if (!state.uoc_present || !state.pops) return false;
-  percent = 100.0 * double(state.hits) / double(state.pops);
+  if (!state.uoc_present || !state.correct_blocks) return false;
+  percent = 100.0 * double(state.correct_hits) / double(state.correct_blocks);
   return true;
 }
 
@@ -438,8 +453,11 @@ void uoc_report(FILE *out) {
   if (!state.uoc_present) {
     std::fprintf(out, "micro-op cache hit rate  n/a (no u_uoc_align_if observation point in this build)\n");
   } else {
-    std::fprintf(out, "micro-op cache hit rate  %.2f%% (%llu of %llu blocks streamed, target at least 95%% on a "
-                      "half-capacity footprint)\n",
+    std::fprintf(out, "micro-op cache hit rate  %.2f%% (%llu of %llu correct-path blocks streamed before the closing "
+                      "self-loop; target at least 95%% on a half-capacity footprint)\n",
+                 100.0 * ratio(state.correct_hits, state.correct_blocks), (unsigned long long)state.correct_hits,
+                 (unsigned long long)state.correct_blocks);
+    std::fprintf(out, "  every dec_pop          %.2f%% (%llu of %llu, wrong-path blocks and the closing self-loop included)\n",
                  100.0 * ratio(state.hits, state.pops), (unsigned long long)state.hits, (unsigned long long)state.pops);
     std::fprintf(out, "  streamed micro-ops     %llu in %llu queue writes\n", (unsigned long long)state.streamed_uops,
                  (unsigned long long)state.uoc_wr_cycles);

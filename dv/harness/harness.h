@@ -262,6 +262,7 @@ void events_report(FILE *out);
 void uoc_report(FILE *out);
 bool uoc_hit_rate(double &percent);
 void uoc_latency_sample(uint64_t latency, unsigned ftq_idx);
+void uoc_delivered(unsigned ftq_idx);
 
 // hooks for further checkers, weak so that a build may leave them out
 void harness_hook_reset();
