@@ -1,5 +1,5 @@
 # 32 basic blocks of 4 instructions, each ending in a taken jump
-  .equ ITERATIONS, 600
+  .equ ITERATIONS, 1500
   .include "kernel.inc"
   kernel_start
   .rept 31
