@@ -37,7 +37,8 @@ module nfe_icache_chk
     input logic ev_miss_i,
 
     input logic [IC_FILL_BUFS-1:0][2:0] fill_state_i,
-    input logic [IC_FILL_BUFS-1:0][LINE_W-1:0] fill_line_i
+    input logic [IC_FILL_BUFS-1:0][LINE_W-1:0] fill_line_i,
+    input logic [IC_FILL_BUFS-1:0] fill_discard_i
 );
 
   // fill buffer states as encoded in nfe_icache_fill
@@ -64,7 +65,8 @@ module nfe_icache_chk
     reading = 0;
     outstanding = 0;
     for (int b = 0; b < IC_FILL_BUFS; b++) begin
-      if (outstanding_q[b] && line_q[b] == araddr_i[PA_W-1:6]) duplicate = 1'b1;
+      if (outstanding_q[b] && !fill_discard_i[b] && line_q[b] == araddr_i[PA_W-1:6])
+        duplicate = 1'b1;
       if (fill_state_i[b] == FILL_READ) reading++;
       if (outstanding_q[b]) outstanding++;
     end
@@ -152,7 +154,7 @@ module nfe_icache_chk
     for (int a = 0; a < IC_FILL_BUFS; a++) begin
       for (int b = a + 1; b < IC_FILL_BUFS; b++) begin
         if (fill_state_i[a] != FILL_FREE && fill_state_i[b] != FILL_FREE &&
-            fill_line_i[a] == fill_line_i[b]) begin
+            !fill_discard_i[a] && !fill_discard_i[b] && fill_line_i[a] == fill_line_i[b]) begin
           return 1'b1;
         end
       end
@@ -232,5 +234,6 @@ bind nfe_icache nfe_icache_chk u_icache_chk (
     .pf_take_i(ftq.pf_take),
     .ev_miss_i(ev_miss_o),
     .fill_state_i(u_fill.state_q),
-    .fill_line_i(u_fill.line_q)
+    .fill_line_i(u_fill.line_q),
+    .fill_discard_i(u_fill.discard_q)
 );

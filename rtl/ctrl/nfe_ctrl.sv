@@ -15,9 +15,9 @@ module nfe_ctrl
     input logic [2:0] redirect_cause_i,
     input logic [FTQ_IDX_W-1:0] redirect_ftq_idx_i,
     input logic [OFF_W-1:0] redirect_offset_i,
+    input logic [PC_W-1:0] redirect_target_i,
     // fetch addresses keep bits 40:0, the rest is their sign extension
     // verilator lint_off UNUSEDSIGNAL
-    input logic [PC_W-1:0] redirect_target_i,
     input logic [2:0] redirect_kind_i,
     input logic redirect_taken_i,
     input logic redirect_rvc_i,
@@ -103,6 +103,8 @@ module nfe_ctrl
       redirect.ftq_idx <= redirect_ftq_idx_i;
       redirect.offset <= redirect_offset_i;
       redirect.target <= redirect_target_i[VA_W-1:0];
+      redirect.target_wide <= redirect_target_i[PC_W-1:VA_W] != {(PC_W - VA_W) {redirect_target_i[VA_W-1]}};
+      redirect.target_high <= redirect_target_i[PC_W-1:VA_W];
       redirect.flush_all <= 1'b1;
       redirect.inclusive <= !(cause_in inside {CAUSE_EXCEPTION, CAUSE_INTERRUPT, CAUSE_DEBUG_HALT});
       redirect.rvc <= redirect_rvc_i;
@@ -125,6 +127,8 @@ module nfe_ctrl
       redirect.ftq_idx <= correction.ftq_idx;
       redirect.offset <= correction.offset;
       redirect.target <= correction.target;
+      redirect.target_wide <= 1'b0;
+      redirect.target_high <= {(PC_W - VA_W) {correction.target[VA_W-1]}};
       redirect.flush_all <= 1'b0;
       redirect.inclusive <= 1'b1;
       redirect.kind <= correction.kind;

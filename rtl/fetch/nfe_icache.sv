@@ -18,11 +18,12 @@ module nfe_icache
 
   localparam int unsigned LINE_W = PA_W - 6;
   localparam int unsigned HALF_W = IC_LINE_BYTES * 4;
-  localparam int unsigned PLRU_W = IC_WAYS - 1;
+  localparam int unsigned WORDS = HALF_W / 32;
   localparam int unsigned PEND_DEPTH = 4;
   localparam int unsigned PEND_COUNT_W = $clog2(PEND_DEPTH + 1);
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned HIGH_W = PC_W - VA_W;
 
   typedef logic [LINE_W-1:0] line_t;
 
@@ -31,50 +32,19 @@ module nfe_icache
     vaddr_t start;
     logic [BLOCK_BITS-1:0] data;
     logic fault;
+    logic wide;
     logic [CAUSE_W-1:0] cause;
     logic [OFF_W-1:0] fault_off;
     logic [1:0][IC_SET_W-1:0] line_set;
     logic [1:0][IC_WAY_W-1:0] line_way;
   } out_t;
 
+  // wide marks the redirect target whose bits 63 to 41 were lost
   typedef struct packed {
     ftq_idx_t idx;
     vaddr_t   start;
+    logic     wide;
   } pend_t;
-
-  // tree plru, a node bit points to the half holding the victim
-  function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] bits,
-                                                   logic [IC_WAY_W-1:0] way);
-    logic [PLRU_W-1:0] next;
-    next = bits;
-    next[0] = !way[2];
-    if (way[2]) next[2] = !way[1];
-    else next[1] = !way[1];
-    case (way[2:1])
-      2'd0: next[3] = !way[0];
-      2'd1: next[4] = !way[0];
-      2'd2: next[5] = !way[0];
-      default: next[6] = !way[0];
-    endcase
-    return next;
-  endfunction
-
-  function automatic logic [IC_WAY_W-1:0] plru_victim(logic [PLRU_W-1:0] bits);
-    logic top;
-    logic middle;
-    logic bottom;
-    top = bits[0];
-    middle = top ? bits[2] : bits[1];
-    case ({
-      top, middle
-    })
-      2'd0: bottom = bits[3];
-      2'd1: bottom = bits[4];
-      2'd2: bottom = bits[5];
-      default: bottom = bits[6];
-    endcase
-    return {top, middle, bottom};
-  endfunction
 
   function automatic logic [IC_WAY_W-1:0] way_index(logic [IC_WAYS-1:0] onehot);
     logic [IC_WAY_W-1:0] index;
@@ -85,33 +55,32 @@ module nfe_icache
     return index;
   endfunction
 
-  function automatic logic [IC_WAYS-1:0] tag_hits(
-      logic [IC_WAYS-1:0] valid, logic [IC_WAYS-1:0][PPN_W-1:0] tags, logic [PPN_W-1:0] ppn);
-    logic [IC_WAYS-1:0] hits;
-    for (int w = 0; w < IC_WAYS; w++) hits[w] = valid[w] && (tags[w] == ppn);
-    return hits;
+  function automatic logic [IC_WAYS-1:0] lowest(logic [IC_WAYS-1:0] bits);
+    return bits & (~bits + IC_WAYS'(1));
   endfunction
 
   // redirects
   logic flush;
   logic fence_i;
+  logic translate;
 
-  assign flush   = redirect.valid;
+  assign flush = redirect.valid;
   assign fence_i = redirect.valid && (redirect.cause == CAUSE_FENCE_I);
+  assign translate = (csr.satp[63:60] == SATP_SV39) && (csr.priv != PRIV_M);
 
-  // tags, valid bits and plru in flops
-  logic [IC_SETS-1:0][IC_WAYS-1:0] tag_valid_q;
-  logic [IC_SETS-1:0][IC_WAYS-1:0][PPN_W-1:0] tag_q;
-  logic [IC_SETS-1:0][PLRU_W-1:0] plru_q;
+  // upper target bits of the last redirect, for the first block it starts
+  logic wide_pending_q;
+  logic [HIGH_W-1:0] wide_high_q;
 
   // fill buffers
-  logic demand_alloc;
-  line_t demand_line;
+  logic [1:0] demand_alloc;
+  logic [1:0][LINE_W-1:0] demand_line;
   logic prefetch_alloc;
   line_t prefetch_line;
   logic fill_free_any;
-  logic [AXI_ID_W-1:0] fill_free_id;
-  logic [IC_FILL_BUFS-1:0] fill_busy;
+  logic fill_free_two;
+  logic [1:0][AXI_ID_W-1:0] fill_free_id;
+  logic [IC_FILL_BUFS-1:0] fill_cover;
   logic [IC_FILL_BUFS-1:0][LINE_W-1:0] fill_line;
   logic install_valid;
   line_t install_line;
@@ -131,8 +100,9 @@ module nfe_icache
       .prefetch_alloc_i(prefetch_alloc),
       .prefetch_line_i(prefetch_line),
       .free_any_o(fill_free_any),
+      .free_two_o(fill_free_two),
       .free_id_o(fill_free_id),
-      .busy_o(fill_busy),
+      .cover_o(fill_cover),
       .line_o(fill_line),
       .install_valid_o(install_valid),
       .install_line_o(install_line),
@@ -142,28 +112,53 @@ module nfe_icache
       .axi(axi)
   );
 
-  // install of a completed fill
-  logic [IC_SET_W-1:0] install_set;
-  logic [PPN_W-1:0] install_tag;
-  logic install_present;
+  // tags, valid bits and replacement
+  logic [IC_SET_W-1:0] launch_set;
+  logic [1:0][IC_WAYS-1:0] row_valid;
+  logic [1:0][IC_WAYS-1:0][PPN_W-1:0] row_tag;
+  logic [1:0][IC_WAYS-1:0] row_parity;
   logic install_write;
-  logic [IC_WAYS-1:0] install_free;
+  logic install_replace;
   logic [IC_WAY_W-1:0] install_way;
+  logic [IC_SET_W-1:0] install_set;
+  logic drop_valid;
+  logic [IC_SET_W-1:0] drop_set;
+  logic [IC_WAY_W-1:0] drop_way;
+  logic [1:0] touch_valid;
+  logic [1:0][IC_SET_W-1:0] touch_set;
+  logic [1:0][IC_WAY_W-1:0] touch_way;
+  logic [1:0][LINE_W-1:0] probe_line;
+  logic [1:0] probe_present;
 
   assign install_set = install_line[IC_SET_W-1:0];
-  assign install_tag = install_line[LINE_W-1:IC_SET_W];
-  assign install_present = |tag_hits(tag_valid_q[install_set], tag_q[install_set], install_tag);
-  assign install_write = install_valid && !install_present && !fence_i;
 
-  always_comb begin
-    install_free = ~tag_valid_q[install_set];
-    install_way  = plru_victim(plru_q[install_set]);
-    for (int w = IC_WAYS - 1; w >= 0; w--) begin
-      if (install_free[w]) install_way = IC_WAY_W'(w);
-    end
-  end
+  nfe_icache_tags #(
+      .LINE_W(LINE_W),
+      .PROBES(2)
+  ) u_tags (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .fence_i(fence_i),
+      .read_set_i(launch_set),
+      .read_valid_o(row_valid),
+      .read_tag_o(row_tag),
+      .read_parity_o(row_parity),
+      .install_valid_i(install_valid),
+      .install_line_i(install_line),
+      .install_write_o(install_write),
+      .install_replace_o(install_replace),
+      .install_way_o(install_way),
+      .drop_valid_i(drop_valid),
+      .drop_set_i(drop_set),
+      .drop_way_i(drop_way),
+      .touch_valid_i(touch_valid),
+      .touch_set_i(touch_set),
+      .touch_way_i(touch_way),
+      .probe_line_i(probe_line),
+      .probe_present_o(probe_present)
+  );
 
-  // line replacement and fence.i go to the micro-op cache in the same cycle
+  // line replacement, parity drops and fence.i go to the micro-op cache in the same cycle
   always_comb begin
     inval.valid = 1'b0;
     inval.all   = 1'b0;
@@ -172,8 +167,12 @@ module nfe_icache
     if (fence_i) begin
       inval.valid = 1'b1;
       inval.all   = 1'b1;
-    end else if (install_write && !install_free[install_way]) begin
+    end else if (install_replace) begin
       inval.valid = 1'b1;
+    end else if (drop_valid) begin
+      inval.valid = 1'b1;
+      inval.set   = drop_set;
+      inval.way   = drop_way;
     end
   end
 
@@ -202,19 +201,26 @@ module nfe_icache
   logic f2_valid_q;
   ftq_idx_t f2_idx_q;
   vaddr_t f2_start_q;
+  logic f2_wide_q;
+  logic [1:0][IC_WAYS-1:0] f2_row_valid_q;
+  logic [1:0][IC_WAYS-1:0][PPN_W-1:0] f2_row_tag_q;
+  logic [1:0][IC_WAYS-1:0] f2_row_parity_q;
+  logic [IC_WAYS-1:0] f2_blocked_q;
+  logic f2_installed_q;
+  line_t f2_installed_line_q;
 
   // output queue, entry 0 is the head
   out_t [OUT_DEPTH-1:0] out_q;
   logic [OUT_CNT_W-1:0] out_count_q;
 
-  // demand miss, its fill buffer and an error on that line
-  logic miss_valid_q;
-  line_t miss_line_q;
-  logic wait_valid_q;
-  logic [AXI_ID_W-1:0] wait_id_q;
-  line_t wait_line_q;
-  logic error_valid_q;
-  line_t error_line_q;
+  // demand misses of up to two lines, their fill buffers and error responses
+  logic [1:0] miss_valid_q;
+  line_t [1:0] miss_line_q;
+  logic [1:0] wait_valid_q;
+  logic [1:0][AXI_ID_W-1:0] wait_id_q;
+  line_t [1:0] wait_line_q;
+  logic [1:0] error_valid_q;
+  line_t [1:0] error_line_q;
 
   // take from the ftq
   logic fetch_take;
@@ -222,124 +228,277 @@ module nfe_icache
   assign fetch_take = ftq.f_valid && !stopped_q && !flush && !rst_i && !pend_full;
   assign ftq.f_take = fetch_take;
 
-  // launch of the data reads; the tag stage resolves the block one cycle later
+  // launch of the data and tag reads and the translation; the tag stage resolves the block next
   logic launch_queued;
   pend_t launch_pend;
   ftq_idx_t launch_idx;
   vaddr_t launch_start;
+  logic launch_wide;
   logic launch;
-  logic [IC_SET_W-1:0] launch_set;
   logic [IC_SET_W-1:0] launch_set_half0;
+  logic f2_done;
+  logic f2_next;
+  logic stop;
 
   assign launch_queued = pend_count > PEND_COUNT_W'(f2_valid_q);
   assign launch_pend = pend_peek[f2_valid_q];
   assign launch_idx = launch_queued ? launch_pend.idx : ftq.f_idx;
   assign launch_start = launch_queued ? launch_pend.start : ftq.f_start;
+  assign launch_wide = launch_queued ? launch_pend.wide : wide_pending_q;
 
-  // fill writes take the macros, so a launch waits for a cycle without an install
-  assign launch = (launch_queued || fetch_take) && !flush && !stopped_q && !install_valid &&
-      !miss_valid_q && !wait_valid_q &&
+  assign launch = (launch_queued || fetch_take) && !flush && !stopped_q &&
+      !(|miss_valid_q) && !(|wait_valid_q) &&
       ((out_count_q + OUT_CNT_W'(f2_valid_q)) < OUT_CNT_W'(OUT_DEPTH));
+
+  // a launch behind a block that has to be read again is dropped
+  assign f2_next = launch && !(f2_valid_q && !f2_done) && !stop;
 
   // half 0 comes from the next line when the block starts in half 1
   assign launch_set = launch_start[11:6];
   assign launch_set_half0 = launch_start[5] ? launch_set + IC_SET_W'(1) : launch_set;
 
-  // data macros, one per way and half
+  // a lost target never reaches the itlb, so it starts no walk
+  assign itlb_fetch.req = f2_next && !launch_wide;
+  assign itlb_fetch.vaddr = launch_start;
+
+  // data and data parity, one macro per way and half; an install takes the macros of its way only
+  logic [IC_WAYS-1:0] install_ways;
   logic [IC_WAYS-1:0][1:0][HALF_W-1:0] read_data;
+  logic [IC_WAYS-1:0][1:0][WORDS-1:0] read_check;
+  logic [IC_WAYS-1:0][1:0] read_error;
 
   for (genvar way = 0; way < IC_WAYS; way++) begin : g_way
+    assign install_ways[way] = install_write && (install_way == IC_WAY_W'(way));
+
     for (genvar half = 0; half < 2; half++) begin : g_half
-      logic write;
-      assign write = install_write && (install_way == IC_WAY_W'(way));
+      logic [HALF_W-1:0] write_data;
+      logic [WORDS-1:0] write_check;
+      logic [IC_SET_W-1:0] address;
+      logic enable;
+
+      assign write_data = install_data[half*HALF_W+:HALF_W];
+      assign address = install_ways[way] ? install_set :
+          ((half == 0) ? launch_set_half0 : launch_set);
+      assign enable = launch || install_ways[way];
+
+      // even parity per 32-bit word
+      always_comb begin
+        logic error;
+        error = 1'b0;
+        for (int word = 0; word < WORDS; word++) begin
+          write_check[word] = ^write_data[word*32+:32];
+          error = error || (^{read_check[way][half][word], read_data[way][half][word*32+:32]});
+        end
+        read_error[way][half] = error;
+      end
 
       nfe_ram_1rw #(
           .DEPTH(IC_SETS),
           .WIDTH(HALF_W)
       ) u_data (
           .clk_i(clk_i),
-          .en_i(launch || write),
-          .we_i(write),
-          .addr_i(write ? install_set : ((half == 0) ? launch_set_half0 : launch_set)),
-          .wdata_i(install_data[half*HALF_W+:HALF_W]),
+          .en_i(enable),
+          .we_i(install_ways[way]),
+          .addr_i(address),
+          .wdata_i(write_data),
           .rdata_o(read_data[way][half])
+      );
+
+      nfe_ram_1rw #(
+          .DEPTH(IC_SETS),
+          .WIDTH(WORDS)
+      ) u_check (
+          .clk_i(clk_i),
+          .en_i(enable),
+          .we_i(install_ways[way]),
+          .addr_i(address),
+          .wdata_i(write_check),
+          .rdata_o(read_check[way][half])
       );
     end
   end
 
-  // tag stage lookups
+  // tag stage registers
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      f2_valid_q <= 1'b0;
+      f2_idx_q <= '0;
+      f2_start_q <= '0;
+      f2_wide_q <= 1'b0;
+      f2_row_valid_q <= '0;
+      f2_blocked_q <= '0;
+      f2_installed_q <= 1'b0;
+      f2_installed_line_q <= '0;
+    end else begin
+      f2_valid_q <= f2_next;
+      if (launch) begin
+        f2_idx_q <= launch_idx;
+        f2_start_q <= launch_start;
+        f2_wide_q <= launch_wide;
+        f2_row_valid_q <= row_valid;
+        f2_blocked_q <= install_ways;
+        f2_installed_q <= install_write;
+        f2_installed_line_q <= install_line;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (launch) begin
+      f2_row_tag_q <= row_tag;
+      f2_row_parity_q <= row_parity;
+    end
+  end
+
+  // tag compare against the registered translation
+  logic [PPN_W-1:0] f2_ppn;
   logic [IC_SET_W-1:0] f2_set;
   logic [IC_SET_W-1:0] f2_set_next;
-  logic [PPN_W-1:0] f2_ppn;
-  logic [IC_WAYS-1:0] f2_hit;
-  logic [IC_WAYS-1:0] f2_hit_next;
-  logic [IC_WAY_W-1:0] f2_way;
-  logic [IC_WAY_W-1:0] f2_way_next;
+  logic [1:0][IC_WAYS-1:0] f2_tag_bad;
+  logic [1:0][IC_WAYS-1:0] f2_match;
+  logic [1:0][IC_WAYS-1:0] f2_hits;
+  logic [1:0] f2_hit;
+  logic [1:0] f2_blocked_hit;
+  logic [1:0][IC_WAY_W-1:0] f2_way;
+  line_t [1:0] f2_line;
   logic f2_cross;
-  line_t f2_line;
-  line_t f2_line_next;
 
-  assign itlb_fetch.req = f2_valid_q && !flush;
-  assign itlb_fetch.vaddr = f2_start_q;
-  assign ftq_rd.idx = f2_idx_q;
-
+  assign f2_ppn = itlb_fetch.ppn;
   assign f2_set = f2_start_q[11:6];
   assign f2_set_next = f2_set + IC_SET_W'(1);
-  assign f2_ppn = itlb_fetch.ppn;
-  assign f2_hit = tag_hits(tag_valid_q[f2_set], tag_q[f2_set], f2_ppn);
-  assign f2_hit_next = tag_hits(tag_valid_q[f2_set_next], tag_q[f2_set_next], f2_ppn);
-  assign f2_way = way_index(f2_hit);
-  assign f2_way_next = way_index(f2_hit_next);
-  assign f2_line = {f2_ppn, f2_set};
-  assign f2_line_next = {f2_ppn, f2_set_next};
+  assign f2_line[0] = {f2_ppn, f2_set};
+  assign f2_line[1] = {f2_ppn, f2_set_next};
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      for (int w = 0; w < IC_WAYS; w++) begin
+        f2_tag_bad[r][w] = f2_row_valid_q[r][w] && !f2_blocked_q[w] &&
+            (^{f2_row_parity_q[r][w], f2_row_tag_q[r][w]});
+        f2_match[r][w] = f2_row_valid_q[r][w] && (f2_row_tag_q[r][w] == f2_ppn) &&
+            !(^{f2_row_parity_q[r][w], f2_row_tag_q[r][w]});
+      end
+      f2_hits[r] = f2_match[r] & ~f2_blocked_q;
+      f2_hit[r] = |f2_hits[r];
+      f2_blocked_hit[r] = |(f2_match[r] & f2_blocked_q);
+      f2_way[r] = way_index(f2_hits[r]);
+    end
+  end
 
   // the final end decides whether the tail in the next line is needed
   assign f2_cross = f2_start_q[5] && (f2_set != '1) &&
       (({1'b0, f2_start_q[5:1]} + 6'(ftq_rd.pred.end_off)) >= 6'd32);
 
+  // data parity of the halves that the block reads, per way ahead of the way select
+  logic [1:0] f2_data_bad;
+
+  always_comb begin
+    logic first_bad;
+    logic second_bad;
+    first_bad  = 1'b0;
+    second_bad = 1'b0;
+    for (int w = 0; w < IC_WAYS; w++) begin
+      if (f2_hits[0][w] && read_error[w][f2_start_q[5]]) first_bad = 1'b1;
+      if (f2_start_q[5]) begin
+        if (f2_cross && f2_hits[1][w] && read_error[w][0]) second_bad = 1'b1;
+      end else begin
+        if (f2_hits[0][w] && read_error[w][1]) second_bad = 1'b1;
+      end
+    end
+    f2_data_bad[0] = first_bad || (!f2_start_q[5] && second_bad);
+    f2_data_bad[1] = f2_start_q[5] && second_bad;
+  end
+
+  // error responses and lines installed beside the launch
+  logic [1:0] f2_error_line;
+  logic [1:0] f2_installed_line;
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      f2_error_line[r] = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        if (error_valid_q[k] && (error_line_q[k] == f2_line[r])) f2_error_line[r] = 1'b1;
+      end
+      f2_installed_line[r] = f2_installed_q && (f2_installed_line_q == f2_line[r]);
+    end
+  end
+
   // outcome of the tag stage
-  logic f2_done;
-  logic f2_miss;
-  line_t f2_miss_line;
+  logic [1:0] f2_miss;
+  logic drop_request;
   logic f2_fault;
   logic [CAUSE_W-1:0] f2_cause;
   logic [OFF_W-1:0] f2_fault_off;
+  logic [1:0][IC_WAYS-1:0] f2_tag_error;
+  logic [IC_WAYS-1:0] drop_ways;
+
+  always_comb begin
+    f2_tag_error[0] = f2_tag_bad[0];
+    f2_tag_error[1] = f2_cross ? f2_tag_bad[1] : '0;
+  end
 
   always_comb begin
     f2_done = 1'b0;
-    f2_miss = 1'b0;
-    f2_miss_line = f2_line;
+    f2_miss = '0;
+    drop_request = 1'b0;
+    drop_set = f2_set;
+    drop_ways = lowest(f2_tag_error[0]);
     f2_fault = 1'b0;
     f2_cause = EXC_INSTR_ACCESS_FAULT;
     f2_fault_off = '0;
     if (!f2_valid_q) begin
       f2_done = 1'b0;
+    end else if (f2_wide_q) begin
+      f2_done  = 1'b1;
+      f2_fault = 1'b1;
+      f2_cause = translate ? EXC_INSTR_PAGE_FAULT : EXC_INSTR_ACCESS_FAULT;
     end else if (itlb_fetch.hit && itlb_fetch.fault) begin
       f2_done  = 1'b1;
       f2_fault = 1'b1;
       f2_cause = itlb_fetch.cause;
     end else if (!itlb_fetch.hit) begin
       f2_done = 1'b0;
-    end else if (!(|f2_hit)) begin
-      if (error_valid_q && (error_line_q == f2_line)) begin
+    end else if (|f2_tag_error) begin
+      // one way per cycle leaves, and the block is read again
+      drop_request = 1'b1;
+      if (!(|f2_tag_error[0])) begin
+        drop_set  = f2_set_next;
+        drop_ways = lowest(f2_tag_error[1]);
+      end
+    end else if (f2_blocked_hit[0] || (f2_cross && f2_blocked_hit[1])) begin
+      f2_done = 1'b0;
+    end else if (!f2_hit[0]) begin
+      if (f2_error_line[0]) begin
         f2_done  = 1'b1;
         f2_fault = 1'b1;
-      end else begin
-        f2_miss = 1'b1;
+      end else if (!f2_installed_line[0]) begin
+        f2_miss[0] = 1'b1;
+        f2_miss[1] = f2_cross && !f2_hit[1] && !f2_error_line[1] && !f2_installed_line[1];
       end
-    end else if (f2_cross && !(|f2_hit_next)) begin
-      if (error_valid_q && (error_line_q == f2_line_next)) begin
+    end else if (f2_cross && !f2_hit[1]) begin
+      if (f2_error_line[1]) begin
         f2_done = 1'b1;
         f2_fault = 1'b1;
         f2_fault_off = OFF_W'(6'd32 - {1'b0, f2_start_q[5:1]});
-      end else begin
-        f2_miss = 1'b1;
-        f2_miss_line = f2_line_next;
+      end else if (!f2_installed_line[1]) begin
+        f2_miss[1] = 1'b1;
       end
+    end else if (|f2_data_bad) begin
+      // the line leaves and is fetched again, unless the invalidation port is taken
+      drop_request = 1'b1;
+      drop_ways = f2_hits[0];
+      if (!f2_data_bad[0]) begin
+        drop_set  = f2_set_next;
+        drop_ways = f2_hits[1];
+      end
+      f2_miss = f2_data_bad & {2{!fence_i && !install_replace}};
+      if (f2_data_bad[0]) f2_miss[1] = 1'b0;
     end else begin
       f2_done = 1'b1;
     end
   end
+
+  assign drop_valid = drop_request && !fence_i && !install_replace;
+  assign drop_way   = way_index(drop_ways);
 
   // way select and alignment of the block to its first parcel
   logic [HALF_W-1:0] half_first;
@@ -351,11 +510,11 @@ module nfe_icache
     half_first  = '0;
     half_second = '0;
     for (int w = 0; w < IC_WAYS; w++) begin
-      if (f2_hit[w]) half_first = half_first | read_data[w][f2_start_q[5]];
+      if (f2_hits[0][w]) half_first = half_first | read_data[w][f2_start_q[5]];
       if (f2_start_q[5]) begin
-        if (f2_hit_next[w]) half_second = half_second | read_data[w][0];
+        if (f2_hits[1][w]) half_second = half_second | read_data[w][0];
       end else begin
-        if (f2_hit[w]) half_second = half_second | read_data[w][1];
+        if (f2_hits[0][w]) half_second = half_second | read_data[w][1];
       end
     end
     window = {half_second, half_first};
@@ -364,21 +523,29 @@ module nfe_icache
     f2_out.start = f2_start_q;
     f2_out.data = BLOCK_BITS'(window >> {f2_start_q[4:1], 4'b0});
     f2_out.fault = f2_fault;
+    f2_out.wide = f2_wide_q;
     f2_out.cause = f2_cause;
     f2_out.fault_off = f2_fault_off;
     f2_out.line_set[0] = f2_set;
-    f2_out.line_way[0] = f2_way;
+    f2_out.line_way[0] = f2_way[0];
     f2_out.line_set[1] = f2_cross ? f2_set_next : f2_set;
-    f2_out.line_way[1] = f2_cross ? f2_way_next : f2_way;
+    f2_out.line_way[1] = f2_cross ? f2_way[1] : f2_way[0];
   end
 
   // pending blocks
   logic out_push;
   logic out_pop;
-  logic stop;
 
   assign out_push = f2_done && !flush;
   assign stop = out_push && f2_fault;
+
+  // replacement state follows the lines that a block reads
+  assign touch_valid[0] = out_push && !f2_fault;
+  assign touch_valid[1] = out_push && !f2_fault && f2_cross;
+  assign touch_set[0] = f2_set;
+  assign touch_set[1] = f2_set_next;
+  assign touch_way[0] = f2_way[0];
+  assign touch_way[1] = f2_way[1];
 
   // every block that leaves the tag stage is looked up in the micro-op cache
   assign uoc_lookup.valid = out_push;
@@ -386,13 +553,15 @@ module nfe_icache
   assign uoc_lookup.start = f2_start_q;
   assign uoc_lookup.pred = ftq_rd.pred;
   assign uoc_lookup.fault = f2_fault;
-  assign uoc_lookup.translated = (csr.satp[63:60] == SATP_SV39) && (csr.priv != PRIV_M);
+  assign uoc_lookup.translated = translate;
   assign uoc_lookup.asid = csr.satp[59:44];
   assign uoc_lookup.level = itlb_fetch.level;
   assign uoc_lookup.global_page = itlb_fetch.global_page;
   assign uoc_lookup.line_cross = f2_cross;
   assign uoc_lookup.line_set = f2_out.line_set;
   assign uoc_lookup.line_way = f2_out.line_way;
+
+  assign ftq_rd.idx = f2_idx_q;
 
   // the head stays queued until its tag stage is done, so a launch reads the entry behind it
   nfe_fifo #(
@@ -404,7 +573,7 @@ module nfe_icache
       .rst_i  (rst_i),
       .clear_i(flush || stop),
       .push_i (fetch_take),
-      .data_i ({ftq.f_idx, ftq.f_start}),
+      .data_i ({ftq.f_idx, ftq.f_start, wide_pending_q}),
       .pop_i  (out_push),
       .data_o (pend_peek),
       .full_o (pend_full),
@@ -422,126 +591,100 @@ module nfe_icache
     end
   end
 
-  // a block that fails the tag stage is read again from the pending queue
+  // the first block after a redirect starts at its target
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      f2_valid_q <= 1'b0;
-      f2_idx_q   <= '0;
-      f2_start_q <= '0;
-    end else begin
-      f2_valid_q <= launch && !(f2_valid_q && !f2_done) && !stop;
-      if (launch) begin
-        f2_idx_q   <= launch_idx;
-        f2_start_q <= launch_start;
-      end
+      wide_pending_q <= 1'b0;
+      wide_high_q <= '0;
+    end else if (flush) begin
+      wide_pending_q <= redirect.target_wide;
+      wide_high_q <= redirect.target_high;
+    end else if (fetch_take) begin
+      wide_pending_q <= 1'b0;
     end
   end
 
-  // plru updates from hits and installs
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      plru_q <= '0;
-    end else begin
-      for (int s = 0; s < IC_SETS; s++) begin
-        logic [PLRU_W-1:0] bits;
-        bits = plru_q[s];
-        if (out_push && !f2_fault && (f2_set == IC_SET_W'(s))) bits = plru_touch(bits, f2_way);
-        if (out_push && !f2_fault && f2_cross && (f2_set_next == IC_SET_W'(s))) begin
-          bits = plru_touch(bits, f2_way_next);
-        end
-        if (install_write && (install_set == IC_SET_W'(s))) bits = plru_touch(bits, install_way);
-        plru_q[s] <= bits;
-      end
-    end
-  end
-
-  // tags and valid bits
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      tag_valid_q <= '0;
-    end else if (fence_i) begin
-      tag_valid_q <= '0;
-    end else if (install_write) begin
-      tag_valid_q[install_set][install_way] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (install_write) tag_q[install_set][install_way] <= install_tag;
-  end
-
-  // demand miss to fill buffer
-  logic [IC_FILL_BUFS-1:0] miss_match;
-  logic miss_matched;
-  logic [AXI_ID_W-1:0] miss_match_id;
-  logic miss_installed;
+  // demand misses to fill buffers
+  logic [1:0] miss_matched;
+  logic [1:0][AXI_ID_W-1:0] miss_match_id;
+  logic [1:0] miss_installed;
+  logic [1:0] miss_request;
 
   always_comb begin
-    miss_match_id = '0;
-    for (int b = 0; b < IC_FILL_BUFS; b++) begin
-      miss_match[b] = fill_busy[b] && (fill_line[b] == miss_line_q);
-      if (miss_match[b]) miss_match_id = AXI_ID_W'(b);
+    for (int k = 0; k < 2; k++) begin
+      miss_matched[k]  = 1'b0;
+      miss_match_id[k] = '0;
+      for (int b = 0; b < IC_FILL_BUFS; b++) begin
+        if (fill_cover[b] && (fill_line[b] == miss_line_q[k])) begin
+          miss_matched[k]  = 1'b1;
+          miss_match_id[k] = AXI_ID_W'(b);
+        end
+      end
+      miss_installed[k] = last_install_valid_q && (last_install_line_q == miss_line_q[k]);
+      miss_request[k]   = miss_valid_q[k] && !miss_installed[k] && !miss_matched[k] && !flush;
     end
-    miss_matched = |miss_match;
   end
 
-  assign miss_installed = last_install_valid_q && (last_install_line_q == miss_line_q);
-  assign demand_alloc = miss_valid_q && !miss_installed && !miss_matched && fill_free_any && !flush;
+  // both lines of a block are requested in the same cycle when two buffers are free
+  assign demand_alloc[0] = miss_request[0] && fill_free_any;
+  assign demand_alloc[1] = miss_request[1] && (miss_request[0] ? fill_free_two : fill_free_any);
   assign demand_line = miss_line_q;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      miss_valid_q <= 1'b0;
+      miss_valid_q <= '0;
       miss_line_q <= '0;
-      wait_valid_q <= 1'b0;
+      wait_valid_q <= '0;
       wait_id_q <= '0;
       wait_line_q <= '0;
-      error_valid_q <= 1'b0;
+      error_valid_q <= '0;
       error_line_q <= '0;
     end else if (flush) begin
-      miss_valid_q  <= 1'b0;
-      wait_valid_q  <= 1'b0;
-      error_valid_q <= 1'b0;
+      miss_valid_q  <= '0;
+      wait_valid_q  <= '0;
+      error_valid_q <= '0;
     end else begin
-      if (f2_miss) begin
-        miss_valid_q <= 1'b1;
-        miss_line_q  <= f2_miss_line;
-      end else if (miss_valid_q) begin
-        if (miss_installed) begin
-          miss_valid_q <= 1'b0;
-        end else if (miss_matched) begin
-          miss_valid_q <= 1'b0;
-          if (fill_release[miss_match_id]) begin
-            if (fill_release_error[miss_match_id]) begin
-              error_valid_q <= 1'b1;
-              error_line_q  <= miss_line_q;
+      for (int k = 0; k < 2; k++) begin
+        if (f2_miss[k]) begin
+          miss_valid_q[k] <= 1'b1;
+          miss_line_q[k]  <= f2_line[k];
+        end else if (miss_valid_q[k]) begin
+          if (miss_installed[k]) begin
+            miss_valid_q[k] <= 1'b0;
+          end else if (miss_matched[k]) begin
+            miss_valid_q[k] <= 1'b0;
+            if (fill_release[miss_match_id[k]]) begin
+              if (fill_release_error[miss_match_id[k]]) begin
+                error_valid_q[k] <= 1'b1;
+                error_line_q[k]  <= miss_line_q[k];
+              end
+            end else begin
+              wait_valid_q[k] <= 1'b1;
+              wait_id_q[k] <= miss_match_id[k];
+              wait_line_q[k] <= miss_line_q[k];
             end
-          end else begin
-            wait_valid_q <= 1'b1;
-            wait_id_q <= miss_match_id;
-            wait_line_q <= miss_line_q;
+          end else if (demand_alloc[k]) begin
+            miss_valid_q[k] <= 1'b0;
+            wait_valid_q[k] <= 1'b1;
+            wait_id_q[k] <= (k == 1 && miss_request[0]) ? fill_free_id[1] : fill_free_id[0];
+            wait_line_q[k] <= miss_line_q[k];
           end
-        end else if (demand_alloc) begin
-          miss_valid_q <= 1'b0;
-          wait_valid_q <= 1'b1;
-          wait_id_q <= fill_free_id;
-          wait_line_q <= miss_line_q;
+        end
+
+        if (wait_valid_q[k] && fill_release[wait_id_q[k]]) begin
+          wait_valid_q[k] <= 1'b0;
+          if (fill_release_error[wait_id_q[k]]) begin
+            error_valid_q[k] <= 1'b1;
+            error_line_q[k]  <= wait_line_q[k];
+          end
         end
       end
 
-      if (wait_valid_q && fill_release[wait_id_q]) begin
-        wait_valid_q <= 1'b0;
-        if (fill_release_error[wait_id_q]) begin
-          error_valid_q <= 1'b1;
-          error_line_q  <= wait_line_q;
-        end
-      end
-
-      if (stop) error_valid_q <= 1'b0;
+      if (stop) error_valid_q <= '0;
     end
   end
 
-  assign ev_miss_o = miss_valid_q || wait_valid_q;
+  assign ev_miss_o = (|miss_valid_q) || (|wait_valid_q);
 
   // output queue
   always_ff @(posedge clk_i) begin
@@ -564,6 +707,11 @@ module nfe_icache
 
   assign out_pop = blk.valid && blk.ready;
 
+  // trap value, the full target for a lost one
+  logic [PAGE_OFF_W-1:0] fault_page_off;
+
+  assign fault_page_off = out_q[0].start[PAGE_OFF_W-1:0] + PAGE_OFF_W'({out_q[0].fault_off, 1'b0});
+
   assign blk.valid = (out_count_q != '0) && !flush && !rst_i;
   assign blk.ftq_idx = out_q[0].ftq_idx;
   assign blk.start = out_q[0].start;
@@ -571,23 +719,15 @@ module nfe_icache
   assign blk.fault = out_q[0].fault;
   assign blk.cause = out_q[0].cause;
   assign blk.fault_off = out_q[0].fault_off;
+  assign blk.fault_tval = {
+    out_q[0].wide ? wide_high_q : {HIGH_W{out_q[0].start[VA_W-1]}},
+    out_q[0].start[VA_W-1:PAGE_OFF_W],
+    fault_page_off
+  };
   assign blk.line_set = out_q[0].line_set;
   assign blk.line_way = out_q[0].line_way;
 
   // prefetch
-  logic [1:0][LINE_W-1:0] probe_line;
-  logic [1:0] probe_present;
-
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      probe_present[k] = |tag_hits(
-        tag_valid_q[probe_line[k][IC_SET_W-1:0]],
-        tag_q[probe_line[k][IC_SET_W-1:0]],
-        probe_line[k][LINE_W-1:IC_SET_W]
-      );
-    end
-  end
-
   nfe_icache_prefetch #(
       .LINE_W(LINE_W)
   ) u_prefetch (
@@ -603,7 +743,7 @@ module nfe_icache
       .itlb(itlb_prefetch),
       .probe_line_o(probe_line),
       .probe_present_i(probe_present),
-      .fill_busy_i(fill_busy),
+      .fill_cover_i(fill_cover),
       .fill_line_i(fill_line),
       .fill_free_any_i(fill_free_any),
       .demand_alloc_i(demand_alloc),
@@ -612,8 +752,8 @@ module nfe_icache
       .alloc_line_o(prefetch_line)
   );
 
-  // pc tag of the ftq entry is not needed, and the redirect fields other than valid and cause
-  // belong to prediction and translation
+  // pc tag of the ftq entry is not needed, and the redirect fields other than valid, cause and
+  // target belong to prediction and translation
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
   assign unused = ^{

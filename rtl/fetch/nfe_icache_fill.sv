@@ -8,16 +8,17 @@ module nfe_icache_fill
     input logic fence_i,
     input logic user_i,
 
-    // allocation, demand first
-    input logic demand_alloc_i,
-    input logic [LINE_W-1:0] demand_line_i,
+    // allocation, both lines of a demand miss first
+    input logic [1:0] demand_alloc_i,
+    input logic [1:0][LINE_W-1:0] demand_line_i,
     input logic prefetch_alloc_i,
     input logic [LINE_W-1:0] prefetch_line_i,
     output logic free_any_o,
-    output logic [AXI_ID_W-1:0] free_id_o,
+    output logic free_two_o,
+    output logic [1:0][AXI_ID_W-1:0] free_id_o,
 
-    // buffer contents for miss matching
-    output logic [IC_FILL_BUFS-1:0] busy_o,
+    // buffers that will install their line, for miss matching
+    output logic [IC_FILL_BUFS-1:0] cover_o,
     output logic [IC_FILL_BUFS-1:0][LINE_W-1:0] line_o,
 
     // completed line, consumed in the cycle it is offered
@@ -54,8 +55,9 @@ module nfe_icache_fill
   logic [AXI_ID_W-1:0] ar_id_q;
   logic rready_q;
 
-  // lowest free, lowest complete, and waiting for AR in turn
+  // two lowest free, lowest complete, and waiting for AR in turn
   logic [IC_FILL_BUFS-1:0] free;
+  logic [IC_FILL_BUFS-1:0] free_rest;
   logic [IC_FILL_BUFS-1:0] waiting;
   logic [IC_FILL_BUFS-1:0] complete;
   logic waiting_any;
@@ -68,14 +70,17 @@ module nfe_icache_fill
       free[b] = state_q[b] == FILL_FREE;
       waiting[b] = state_q[b] == FILL_ALLOC;
       complete[b] = (state_q[b] == FILL_FULL) && !discard_q[b];
-      busy_o[b] = !free[b];
+      cover_o[b] = !free[b] && !discard_q[b];
     end
+    free_rest = free & (free - IC_FILL_BUFS'(1));
     free_any_o = |free;
+    free_two_o = |free_rest;
     complete_any = |complete;
     free_id_o = '0;
     complete_id = '0;
     for (int b = IC_FILL_BUFS - 1; b >= 0; b--) begin
-      if (free[b]) free_id_o = AXI_ID_W'(b);
+      if (free[b]) free_id_o[0] = AXI_ID_W'(b);
+      if (free_rest[b]) free_id_o[1] = AXI_ID_W'(b);
       if (complete[b]) complete_id = AXI_ID_W'(b);
     end
   end
@@ -139,12 +144,20 @@ module nfe_icache_fill
     end
   end
 
-  // buffer states
-  logic alloc;
-  logic [LINE_W-1:0] alloc_line;
+  // buffer states; the second line of a demand miss takes the second free buffer
+  logic [1:0] alloc;
+  logic [1:0][AXI_ID_W-1:0] alloc_id;
+  logic [1:0][LINE_W-1:0] alloc_line;
 
-  assign alloc = (demand_alloc_i || prefetch_alloc_i) && free_any_o;
-  assign alloc_line = demand_alloc_i ? demand_line_i : prefetch_line_i;
+  always_comb begin
+    alloc[0] = (demand_alloc_i[0] || prefetch_alloc_i) && free_any_o;
+    alloc_id[0] = free_id_o[0];
+    alloc_line[0] = demand_alloc_i[0] ? demand_line_i[0] : prefetch_line_i;
+    alloc[1] = demand_alloc_i[1] && (demand_alloc_i[0] ? free_two_o : free_any_o);
+    alloc_id[1] = demand_alloc_i[0] ? free_id_o[1] : free_id_o[0];
+    alloc_line[1] = demand_line_i[1];
+    if (demand_alloc_i[1] && !demand_alloc_i[0]) alloc[0] = 1'b0;
+  end
 
   always_comb begin
     release_o = '0;
@@ -191,13 +204,15 @@ module nfe_icache_fill
       if (ar_load) state_q[waiting_id] <= FILL_ADDR;
       if (ar_fire) state_q[ar_id_q] <= FILL_READ;
 
-      if (alloc) begin
-        state_q[free_id_o] <= FILL_ALLOC;
-        line_q[free_id_o] <= alloc_line;
-        privileged_q[free_id_o] <= !user_i;
-        error_q[free_id_o] <= 1'b0;
-        discard_q[free_id_o] <= 1'b0;
-        beat_q[free_id_o] <= '0;
+      for (int k = 0; k < 2; k++) begin
+        if (alloc[k]) begin
+          state_q[alloc_id[k]] <= FILL_ALLOC;
+          line_q[alloc_id[k]] <= alloc_line[k];
+          privileged_q[alloc_id[k]] <= !user_i;
+          error_q[alloc_id[k]] <= 1'b0;
+          discard_q[alloc_id[k]] <= 1'b0;
+          beat_q[alloc_id[k]] <= '0;
+        end
       end
     end
   end

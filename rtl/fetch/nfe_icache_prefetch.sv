@@ -24,17 +24,22 @@ module nfe_icache_prefetch
     input logic [1:0] probe_present_i,
 
     // fill buffers
-    input logic [IC_FILL_BUFS-1:0] fill_busy_i,
+    input logic [IC_FILL_BUFS-1:0] fill_cover_i,
     input logic [IC_FILL_BUFS-1:0][LINE_W-1:0] fill_line_i,
     input logic fill_free_any_i,
-    input logic demand_alloc_i,
-    input logic [LINE_W-1:0] demand_line_i,
+    input logic [1:0] demand_alloc_i,
+    input logic [1:0][LINE_W-1:0] demand_line_i,
     output logic alloc_o,
     output logic [LINE_W-1:0] alloc_line_o
 );
 
   localparam int unsigned PROBE_DEPTH = 2;
   localparam int unsigned AHEAD_W = $clog2(IC_PREFETCH_LINES + 1);
+
+  // block in translation, answered by the itlb one cycle later
+  logic xlate_valid_q;
+  logic [IC_SET_W-1:0] xlate_set_q;
+  logic xlate_cross_q;
 
   // translated blocks waiting for their probe
   logic [PROBE_DEPTH-1:0] probe_valid_q;
@@ -51,25 +56,38 @@ module nfe_icache_prefetch
   logic [AHEAD_W:0] pf_lines;
   logic room;
   logic push;
+  logic probe_done;
 
   assign pf_cross = pf_start_i[5] && (pf_start_i[11:6] != '1) &&
       (({1'b0, pf_start_i[5:1]} + 6'(pf_end_i)) >= 6'd32);
   assign pf_lines = pf_cross ? (AHEAD_W + 1)'(2) : (AHEAD_W + 1)'(1);
   assign room = (ahead_lines_q + pf_lines) <= (AHEAD_W + 1)'(IC_PREFETCH_LINES);
 
-  assign pf_take_o = pf_valid_i && !probe_valid_q[PROBE_DEPTH-1] && room && !stop_i &&
-      !flush_i && !rst_i;
+  // a block in translation holds a probe slot
+  assign pf_take_o = pf_valid_i && !probe_valid_q[PROBE_DEPTH-1] &&
+      !(xlate_valid_q && probe_valid_q[0] && !probe_done) && room && !stop_i && !flush_i && !rst_i;
 
-  // a block the itlb cannot translate now is taken and not prefetched
+  // a block the itlb cannot translate now, or whose page the pmp denies, is taken and not prefetched
   assign itlb.req = pf_take_o;
   assign itlb.vaddr = pf_start_i;
-  assign push = pf_take_o && itlb.hit && !itlb.fault;
+  assign push = xlate_valid_q && itlb.hit && !itlb.fault;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush_i) begin
+      xlate_valid_q <= 1'b0;
+      xlate_set_q   <= '0;
+      xlate_cross_q <= 1'b0;
+    end else begin
+      xlate_valid_q <= pf_take_o;
+      xlate_set_q   <= pf_start_i[11:6];
+      xlate_cross_q <= pf_cross;
+    end
+  end
 
   // probe of the oldest block
   logic [1:0] need;
   logic [1:0] covered;
   logic [1:0] missing;
-  logic probe_done;
 
   assign probe_line_o[0] = probe_line_q[0];
   assign probe_line_o[1] = probe_line_q[0] + LINE_W'(1);
@@ -78,16 +96,19 @@ module nfe_icache_prefetch
     need[0] = probe_valid_q[0];
     need[1] = probe_valid_q[0] && probe_cross_q[0];
     for (int k = 0; k < 2; k++) begin
-      covered[k] = probe_present_i[k] || (demand_alloc_i && demand_line_i == probe_line_o[k]);
+      covered[k] = probe_present_i[k];
+      for (int d = 0; d < 2; d++) begin
+        if (demand_alloc_i[d] && demand_line_i[d] == probe_line_o[k]) covered[k] = 1'b1;
+      end
       for (int b = 0; b < IC_FILL_BUFS; b++) begin
-        if (fill_busy_i[b] && fill_line_i[b] == probe_line_o[k]) covered[k] = 1'b1;
+        if (fill_cover_i[b] && fill_line_i[b] == probe_line_o[k]) covered[k] = 1'b1;
       end
       missing[k] = need[k] && !covered[k];
     end
   end
 
   // one fill per cycle, demand misses first
-  assign alloc_o = (|missing) && fill_free_any_i && !demand_alloc_i && !flush_i;
+  assign alloc_o = (|missing) && fill_free_any_i && !(|demand_alloc_i) && !flush_i;
   assign alloc_line_o = missing[0] ? probe_line_o[0] : probe_line_o[1];
   assign probe_done = probe_valid_q[0] && (!(|missing) || (alloc_o && !(&missing)));
 
@@ -107,12 +128,12 @@ module nfe_icache_prefetch
     if (push) begin
       if (probe_valid_next[0]) begin
         probe_valid_next[1] = 1'b1;
-        probe_line_next[1]  = {itlb.ppn, pf_start_i[11:6]};
-        probe_cross_next[1] = pf_cross;
+        probe_line_next[1]  = {itlb.ppn, xlate_set_q};
+        probe_cross_next[1] = xlate_cross_q;
       end else begin
         probe_valid_next[0] = 1'b1;
-        probe_line_next[0]  = {itlb.ppn, pf_start_i[11:6]};
-        probe_cross_next[0] = pf_cross;
+        probe_line_next[0]  = {itlb.ppn, xlate_set_q};
+        probe_cross_next[0] = xlate_cross_q;
       end
     end
   end

@@ -56,6 +56,12 @@ module nfe_itlb
   logic [ASID_W-1:0] record_asid_q;
   logic [CAUSE_W-1:0] record_cause_q;
 
+  logic walk_start;
+  logic walk_resp;
+  logic walk_fault;
+  logic walk_install;
+  logic walk_record;
+
   // context
   logic translate;
   logic [ASID_W-1:0] asid;
@@ -132,10 +138,15 @@ module nfe_itlb
     return answer;
   endfunction
 
-  // lookups
+  // lookups, registered and then checked against the pmp
   answer_t fetch_answer;
   answer_t prefetch_answer;
+  answer_t fetch_answer_q;
+  answer_t prefetch_answer_q;
+  logic fetch_req_q;
+  logic [VPN_W-1:0] fetch_vpn_q;
   logic record_match;
+  logic [1:0] pmp_allow;
 
   assign record_match = record_valid_q && translate && canonical(
       fetch_port.vaddr[40:38]
@@ -151,19 +162,63 @@ module nfe_itlb
     prefetch_answer = lookup(prefetch_port.vaddr, valid_q, entry_q, asid, translate, user_mode);
   end
 
-  assign fetch_port.hit = fetch_answer.hit;
-  assign fetch_port.ppn = fetch_answer.ppn;
-  assign fetch_port.fault = fetch_answer.fault;
-  assign fetch_port.cause = fetch_answer.cause;
-  assign fetch_port.level = fetch_answer.level;
-  assign fetch_port.global_page = fetch_answer.global_page;
+  // a lookup beside an install may miss on the entry being written, so it starts no walk
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      fetch_req_q <= 1'b0;
+      fetch_answer_q <= '0;
+      prefetch_answer_q <= '0;
+      fetch_vpn_q <= '0;
+    end else begin
+      fetch_req_q <= fetch_port.req && !redirect.valid && !walk_install;
+      fetch_answer_q <= fetch_answer;
+      prefetch_answer_q <= prefetch_answer;
+      fetch_vpn_q <= fetch_port.vaddr[38:12];
+    end
+  end
 
-  assign prefetch_port.hit = prefetch_answer.hit;
-  assign prefetch_port.ppn = prefetch_answer.ppn;
-  assign prefetch_port.fault = prefetch_answer.fault;
-  assign prefetch_port.cause = prefetch_answer.cause;
-  assign prefetch_port.level = prefetch_answer.level;
-  assign prefetch_port.global_page = prefetch_answer.global_page;
+  nfe_pmp #(
+      .PORTS(2)
+  ) u_pmp (
+      .clk_i  (clk_i),
+      .rst_i  (rst_i),
+      .cfg_i  (csr.pmpcfg),
+      .addr_i (csr.pmpaddr),
+      .priv_i (csr.priv),
+      .ppn_i  ({prefetch_answer_q.ppn, fetch_answer_q.ppn}),
+      .allow_o(pmp_allow)
+  );
+
+  // a translation fault comes before the pmp check of its physical page
+  function automatic answer_t checked(answer_t answer, logic allow);
+    answer_t result;
+    result = answer;
+    if (answer.hit && !answer.fault && !allow) begin
+      result.fault = 1'b1;
+      result.cause = EXC_INSTR_ACCESS_FAULT;
+    end
+    return result;
+  endfunction
+
+  answer_t fetch_result;
+  answer_t prefetch_result;
+
+  assign fetch_result = checked(fetch_answer_q, pmp_allow[0]);
+  assign prefetch_result = checked(prefetch_answer_q, pmp_allow[1]);
+
+  assign fetch_port.hit = fetch_result.hit;
+  assign fetch_port.ppn = fetch_result.ppn;
+  assign fetch_port.fault = fetch_result.fault;
+  assign fetch_port.cause = fetch_result.cause;
+  assign fetch_port.level = fetch_result.level;
+  assign fetch_port.global_page = fetch_result.global_page;
+
+  assign prefetch_port.hit = prefetch_result.hit;
+  assign prefetch_port.ppn = prefetch_result.ppn;
+  assign prefetch_port.fault = prefetch_result.fault;
+  assign prefetch_port.cause = prefetch_result.cause;
+  assign prefetch_port.level = prefetch_result.level;
+  assign prefetch_port.global_page = prefetch_result.global_page;
 
   // sfence.vma
   logic sfence;
@@ -183,13 +238,8 @@ module nfe_itlb
   end
 
   // walk control
-  logic walk_start;
-  logic walk_resp;
-  logic walk_fault;
-  logic walk_install;
-  logic walk_record;
 
-  assign walk_start = (walk_q == WALK_IDLE) && fetch_port.req && !fetch_answer.hit &&
+  assign walk_start = (walk_q == WALK_IDLE) && fetch_req_q && !fetch_answer_q.hit &&
       !redirect.valid;
   assign walk_resp = (walk_q == WALK_WAIT) && l2tlb.resp_valid;
   assign walk_fault = l2tlb.resp_page_fault || l2tlb.resp_access_fault;
@@ -215,7 +265,7 @@ module nfe_itlb
         WALK_IDLE: begin
           if (walk_start) begin
             walk_q <= WALK_REQ;
-            walk_vpn_q <= fetch_port.vaddr[38:12];
+            walk_vpn_q <= fetch_vpn_q;
             walk_asid_q <= asid;
             walk_fenced_q <= 1'b0;
             walk_stale_q <= 1'b0;
@@ -295,14 +345,12 @@ module nfe_itlb
     if (walk_install) entry_q[victim] <= fill_entry;
   end
 
-  // pmp is not built yet, so its inputs and the unused csr and redirect fields stay unread
+  // redirect fields of prediction and the csr fields that translation does not read
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
   assign unused = ^{
     csr.enable,
     csr.boot_addr,
-    csr.pmpcfg,
-    csr.pmpaddr,
     csr.satp[43:0],
     redirect.ftq_idx,
     redirect.offset,

@@ -9,6 +9,7 @@ interface nfe_fetch_block_if;
   logic fault;
   logic [CAUSE_W-1:0] cause;
   logic [OFF_W-1:0] fault_off;
+  logic [PC_W-1:0] fault_tval;
   logic [1:0][IC_SET_W-1:0] line_set;
   logic [1:0][IC_WAY_W-1:0] line_way;
 
@@ -21,6 +22,7 @@ interface nfe_fetch_block_if;
       output fault,
       output cause,
       output fault_off,
+      output fault_tval,
       output line_set,
       output line_way
   );
@@ -34,6 +36,7 @@ interface nfe_fetch_block_if;
       input fault,
       input cause,
       input fault_off,
+      input fault_tval,
       input line_set,
       input line_way
   );

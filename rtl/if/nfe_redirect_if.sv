@@ -6,6 +6,8 @@ interface nfe_redirect_if;
   ftq_idx_t ftq_idx;
   logic [OFF_W-1:0] offset;
   vaddr_t target;
+  logic target_wide;
+  logic [PC_W-1:VA_W] target_high;
   logic flush_all;
   logic inclusive;
   br_kind_e kind;
@@ -24,6 +26,8 @@ interface nfe_redirect_if;
       output ftq_idx,
       output offset,
       output target,
+      output target_wide,
+      output target_high,
       output flush_all,
       output inclusive,
       output kind,
@@ -43,6 +47,8 @@ interface nfe_redirect_if;
       input ftq_idx,
       input offset,
       input target,
+      input target_wide,
+      input target_high,
       input flush_all,
       input inclusive,
       input kind,

@@ -31,3 +31,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nfe_bpu_ftq_if.sv" -match "*repair_pr
 
 // OKAY and EXOKAY, SLVERR and DECERR differ only in bit 0, and a fetch treats each pair alike
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nfe_axi_rd_if.sv" -match "*rresp*"
+
+// nfe_align still builds a fault's trap value from the block start and fault offset, so the full
+// trap value of a target beyond 41 bits has no reader yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nfe_fetch_block_if.sv" -match "*fault_tval*"

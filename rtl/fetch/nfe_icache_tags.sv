@@ -1,0 +1,175 @@
+module nfe_icache_tags
+  import nfe_pkg::*;
+#(
+    parameter int unsigned LINE_W = PA_W - 6,
+    parameter int unsigned PROBES = 2
+) (
+    input logic clk_i,
+    input logic rst_i,
+    input logic fence_i,
+
+    // rows of a fetch launch, the line and the one after it
+    input logic [IC_SET_W-1:0] read_set_i,
+    output logic [1:0][IC_WAYS-1:0] read_valid_o,
+    output logic [1:0][IC_WAYS-1:0][PPN_W-1:0] read_tag_o,
+    output logic [1:0][IC_WAYS-1:0] read_parity_o,
+
+    // fill install, victim chosen here
+    input logic install_valid_i,
+    input logic [LINE_W-1:0] install_line_i,
+    output logic install_write_o,
+    output logic install_replace_o,
+    output logic [IC_WAY_W-1:0] install_way_o,
+
+    // invalidation after a parity error
+    input logic drop_valid_i,
+    input logic [IC_SET_W-1:0] drop_set_i,
+    input logic [IC_WAY_W-1:0] drop_way_i,
+
+    // replacement state touched by fetch hits
+    input logic [1:0] touch_valid_i,
+    input logic [1:0][IC_SET_W-1:0] touch_set_i,
+    input logic [1:0][IC_WAY_W-1:0] touch_way_i,
+
+    // prefetch probes
+    input logic [PROBES-1:0][LINE_W-1:0] probe_line_i,
+    output logic [PROBES-1:0] probe_present_o
+);
+
+  localparam int unsigned PLRU_W = IC_WAYS - 1;
+
+  logic [IC_SETS-1:0][IC_WAYS-1:0] valid_q;
+  logic [IC_SETS-1:0][IC_WAYS-1:0][PPN_W-1:0] tag_q;
+  logic [IC_SETS-1:0][IC_WAYS-1:0] parity_q;
+  logic [IC_SETS-1:0][PLRU_W-1:0] plru_q;
+
+  // tree plru, a node bit points to the half holding the victim
+  function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] bits,
+                                                   logic [IC_WAY_W-1:0] way);
+    logic [PLRU_W-1:0] next;
+    next = bits;
+    next[0] = !way[2];
+    if (way[2]) next[2] = !way[1];
+    else next[1] = !way[1];
+    case (way[2:1])
+      2'd0: next[3] = !way[0];
+      2'd1: next[4] = !way[0];
+      2'd2: next[5] = !way[0];
+      default: next[6] = !way[0];
+    endcase
+    return next;
+  endfunction
+
+  function automatic logic [IC_WAY_W-1:0] plru_victim(logic [PLRU_W-1:0] bits);
+    logic top;
+    logic middle;
+    logic bottom;
+    top = bits[0];
+    middle = top ? bits[2] : bits[1];
+    case ({
+      top, middle
+    })
+      2'd0: bottom = bits[3];
+      2'd1: bottom = bits[4];
+      2'd2: bottom = bits[5];
+      default: bottom = bits[6];
+    endcase
+    return {top, middle, bottom};
+  endfunction
+
+  // a way with a parity error holds no line
+  function automatic logic [IC_WAYS-1:0] good_hits(logic [IC_SET_W-1:0] set, logic [PPN_W-1:0] tag);
+    logic [IC_WAYS-1:0] hits;
+    for (int w = 0; w < IC_WAYS; w++) begin
+      hits[w] = valid_q[set][w] && (tag_q[set][w] == tag) && !(^{parity_q[set][w], tag_q[set][w]});
+    end
+    return hits;
+  endfunction
+
+  // fetch rows
+  logic [IC_SET_W-1:0] read_set_next;
+
+  assign read_set_next = read_set_i + IC_SET_W'(1);
+
+  assign read_valid_o[0] = valid_q[read_set_i];
+  assign read_tag_o[0] = tag_q[read_set_i];
+  assign read_parity_o[0] = parity_q[read_set_i];
+  assign read_valid_o[1] = valid_q[read_set_next];
+  assign read_tag_o[1] = tag_q[read_set_next];
+  assign read_parity_o[1] = parity_q[read_set_next];
+
+  // install, free way first, else the plru victim
+  logic [IC_SET_W-1:0] install_set;
+  logic [PPN_W-1:0] install_tag;
+  logic [IC_WAYS-1:0] install_free;
+  logic install_present;
+
+  assign install_set = install_line_i[IC_SET_W-1:0];
+  assign install_tag = install_line_i[LINE_W-1:IC_SET_W];
+  assign install_present = |good_hits(install_set, install_tag);
+  assign install_write_o = install_valid_i && !install_present && !fence_i;
+  assign install_replace_o = install_write_o && !install_free[install_way_o];
+
+  always_comb begin
+    install_free  = ~valid_q[install_set];
+    install_way_o = plru_victim(plru_q[install_set]);
+    for (int w = IC_WAYS - 1; w >= 0; w--) begin
+      if (install_free[w]) install_way_o = IC_WAY_W'(w);
+    end
+  end
+
+  // valid bits
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      valid_q <= '0;
+    end else if (fence_i) begin
+      valid_q <= '0;
+    end else begin
+      if (drop_valid_i) valid_q[drop_set_i][drop_way_i] <= 1'b0;
+      if (install_write_o) valid_q[install_set][install_way_o] <= 1'b1;
+    end
+  end
+
+  // tags and their parity, not reset
+  always_ff @(posedge clk_i) begin
+    if (install_write_o) begin
+      tag_q[install_set][install_way_o] <= install_tag;
+      parity_q[install_set][install_way_o] <= ^install_tag;
+    end
+  end
+
+  // one new row value per port, written with a decoded enable; an install wins a shared row
+  logic [2:0] port_valid;
+  logic [2:0][IC_SET_W-1:0] port_set;
+  logic [2:0][PLRU_W-1:0] port_bits;
+
+  always_comb begin
+    port_valid[0] = install_write_o;
+    port_set[0]   = install_set;
+    port_bits[0]  = plru_touch(plru_q[install_set], install_way_o);
+    for (int k = 0; k < 2; k++) begin
+      port_valid[k+1] = touch_valid_i[k];
+      port_set[k+1]   = touch_set_i[k];
+      port_bits[k+1]  = plru_touch(plru_q[touch_set_i[k]], touch_way_i[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      plru_q <= '0;
+    end else begin
+      for (int k = 2; k >= 0; k--) begin
+        if (port_valid[k]) plru_q[port_set[k]] <= port_bits[k];
+      end
+    end
+  end
+
+  // prefetch probes
+  always_comb begin
+    for (int k = 0; k < PROBES; k++) begin
+      probe_present_o[k] =
+          |good_hits(probe_line_i[k][IC_SET_W-1:0], probe_line_i[k][LINE_W-1:IC_SET_W]);
+    end
+  end
+
+endmodule
