@@ -176,3 +176,17 @@ class VerilatedDut : public Dut {
 }  // namespace
 
 Dut *make_dut(int argc, char **argv, uint32_t seed) { return new VerilatedDut(argc, argv, seed); }
+
+// parity flips, read once by the bound flip modules
+namespace {
+unsigned parity_flip_count = 0;
+unsigned parity_flip_gap = 1;
+}  // namespace
+
+void dut_set_parity_flips(unsigned count, unsigned gap) {
+  parity_flip_count = count;
+  parity_flip_gap = gap ? gap : 1;
+}
+
+extern "C" unsigned nfe_parity_flip_count() { return parity_flip_count; }
+extern "C" unsigned nfe_parity_flip_gap() { return parity_flip_gap; }

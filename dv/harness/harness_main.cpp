@@ -115,6 +115,7 @@ struct ResetWindow {
 }  // namespace
 
 void harness_hook_reset() __attribute__((weak));
+void dut_set_parity_flips(unsigned count, unsigned gap);
 void harness_hook_cycle(uint64_t, const Ports &) __attribute__((weak));
 bool harness_hook_final(std::string &) __attribute__((weak));
 
@@ -122,11 +123,6 @@ int main(int argc, char **argv) {
   Options options;
   if (!parse_options(argc, argv, options)) {
     usage();
-    return 2;
-  }
-  if (options.parity_flips) {
-    std::printf("parity flips are not supported: the design has no parity check yet\n");
-    std::printf("FAIL: --parity-flips cannot run\n");
     return 2;
   }
 
@@ -176,6 +172,8 @@ int main(int argc, char **argv) {
   for (uint64_t at : options.reset_at)
     if (at > resets.back().end + 1) resets.push_back({at, at + 2 + rng() % 4});
 
+  // flips are spread over about the first half of the expected run
+  dut_set_parity_flips(options.parity_flips, options.parity_flips ? unsigned(log.size() / options.parity_flips) : 1);
   std::unique_ptr<Dut> dut(make_dut(argc, argv, options.seed));
   Ports ports;
   ports.enable = true;

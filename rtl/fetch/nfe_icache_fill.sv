@@ -65,10 +65,25 @@ module nfe_icache_fill
   logic [AXI_ID_W-1:0] waiting_id;
   logic [AXI_ID_W-1:0] complete_id;
 
+  // a line read again after a fence.i waits until the discarded read of it has left the bus
+  logic [IC_FILL_BUFS-1:0] behind_discard;
+
+  always_comb begin
+    for (int b = 0; b < IC_FILL_BUFS; b++) begin
+      behind_discard[b] = 1'b0;
+      for (int other = 0; other < IC_FILL_BUFS; other++) begin
+        if (other != b && state_q[other] == FILL_READ && discard_q[other] &&
+            line_q[other] == line_q[b]) begin
+          behind_discard[b] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int b = 0; b < IC_FILL_BUFS; b++) begin
       free[b] = state_q[b] == FILL_FREE;
-      waiting[b] = state_q[b] == FILL_ALLOC;
+      waiting[b] = (state_q[b] == FILL_ALLOC) && !behind_discard[b];
       complete[b] = (state_q[b] == FILL_FULL) && !discard_q[b];
       cover_o[b] = !free[b] && !discard_q[b];
     end
