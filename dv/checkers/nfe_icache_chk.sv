@@ -38,7 +38,31 @@ module nfe_icache_chk
 
     input logic [IC_FILL_BUFS-1:0][2:0] fill_state_i,
     input logic [IC_FILL_BUFS-1:0][LINE_W-1:0] fill_line_i,
-    input logic [IC_FILL_BUFS-1:0] fill_discard_i
+    input logic [IC_FILL_BUFS-1:0] fill_discard_i,
+    input logic [IC_FILL_BUFS-1:0] fill_cover_i,
+
+    // tag stage, parity and fills
+    input logic launch_i,
+    input logic [IC_WAYS-1:0] install_ways_i,
+    input logic install_present_i,
+    input logic drop_valid_i,
+    input logic [IC_SET_W-1:0] drop_set_i,
+    input logic [IC_WAY_W-1:0] drop_way_i,
+    input logic fence_i,
+    input logic out_push_i,
+    input logic f2_fault_i,
+    input logic f2_cross_i,
+    input logic [1:0] f2_data_bad_i,
+    input logic [1:0][IC_WAYS-1:0] f2_tag_error_i,
+    input logic [1:0][IC_WAYS-1:0] f2_hits_i,
+    input logic [1:0] miss_valid_i,
+    input logic [1:0] miss_request_i,
+    input logic [1:0] demand_alloc_i,
+    input logic fill_free_two_i,
+    input logic prefetch_alloc_i,
+    input logic [PC_W-VA_W-1:0] wide_high_i,
+    input logic [PC_W-1:0] blk_fault_tval_i,
+    input logic blk_wide_i
 );
 
   // fill buffer states as encoded in nfe_icache_fill
@@ -65,8 +89,7 @@ module nfe_icache_chk
     reading = 0;
     outstanding = 0;
     for (int b = 0; b < IC_FILL_BUFS; b++) begin
-      if (outstanding_q[b] && !fill_discard_i[b] && line_q[b] == araddr_i[PA_W-1:6])
-        duplicate = 1'b1;
+      if (outstanding_q[b] && line_q[b] == araddr_i[PA_W-1:6]) duplicate = 1'b1;
       if (fill_state_i[b] == FILL_READ) reading++;
       if (outstanding_q[b]) outstanding++;
     end
@@ -179,6 +202,55 @@ module nfe_icache_chk
     blk_valid_i && blk_fault_i |->
         blk_cause_i == EXC_INSTR_ACCESS_FAULT || blk_cause_i == EXC_INSTR_PAGE_FAULT);
 
+  // parity: a block leaves the tag stage only from good tags and data, and every drop is reported
+  parity_clean_delivery :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    out_push_i && !f2_fault_i |-> f2_data_bad_i == '0 && f2_tag_error_i[0] == '0 &&
+        (!f2_cross_i || f2_tag_error_i[1] == '0));
+
+  parity_drop_reported :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    drop_valid_i |-> inval_valid_i && !inval_all_i && inval_set_i == drop_set_i &&
+        inval_way_i == drop_way_i);
+
+  parity_one_hit :
+  assert property (@(posedge clk_i) disable iff (rst_i) out_push_i && !f2_fault_i |-> $onehot(
+      f2_hits_i[0]
+  ) && (!f2_cross_i || $onehot(
+      f2_hits_i[1]
+  )));
+
+  // fills: no second copy of a line, both lines of a block requested together
+  install_unique :
+  assert property (@(posedge clk_i) disable iff (rst_i) install_ways_i != '0 |-> $onehot(
+      install_ways_i
+  ) && !install_present_i && !fence_i);
+
+  two_misses_together :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    miss_request_i == 2'b11 && fill_free_two_i |-> demand_alloc_i == 2'b11);
+
+  demand_before_prefetch :
+  assert property (@(posedge clk_i) disable iff (rst_i) demand_alloc_i != '0 |-> !prefetch_alloc_i);
+
+  discarded_covers_nothing :
+  assert property (@(posedge clk_i) disable iff (rst_i) (fill_cover_i & fill_discard_i) == '0);
+
+  miss_stalls_launch :
+  assert property (@(posedge clk_i) disable iff (rst_i) miss_valid_i != '0 |-> !launch_i);
+
+  // a target beyond 41 bits faults with its own upper bits
+  wide_trap_value :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    blk_valid_i && blk_fault_i && blk_wide_i |-> blk_fault_tval_i[PC_W-1:VA_W] == wide_high_i);
+
+  // a fill into one way lets the fetch launch go on in the others
+  install_beside_launch :
+  cover property (@(posedge clk_i) disable iff (rst_i) launch_i && install_ways_i != '0);
+
+  two_lines_missed :
+  cover property (@(posedge clk_i) disable iff (rst_i) demand_alloc_i == 2'b11);
+
   // no unknown outputs out of reset
   known_control :
   assert property (@(posedge clk_i) disable iff (rst_i) !$isunknown(
@@ -235,5 +307,27 @@ bind nfe_icache nfe_icache_chk u_icache_chk (
     .ev_miss_i(ev_miss_o),
     .fill_state_i(u_fill.state_q),
     .fill_line_i(u_fill.line_q),
-    .fill_discard_i(u_fill.discard_q)
+    .fill_discard_i(u_fill.discard_q),
+    .fill_cover_i(fill_cover),
+    .launch_i(launch),
+    .install_ways_i(install_ways),
+    .install_present_i(u_tags.install_present),
+    .drop_valid_i(drop_valid),
+    .drop_set_i(drop_set),
+    .drop_way_i(drop_way),
+    .fence_i(fence_i),
+    .out_push_i(out_push),
+    .f2_fault_i(f2_fault),
+    .f2_cross_i(f2_cross),
+    .f2_data_bad_i(f2_data_bad),
+    .f2_tag_error_i(f2_tag_error),
+    .f2_hits_i(f2_hits),
+    .miss_valid_i(miss_valid_q),
+    .miss_request_i(miss_request),
+    .demand_alloc_i(demand_alloc),
+    .fill_free_two_i(fill_free_two),
+    .prefetch_alloc_i(prefetch_alloc),
+    .wide_high_i(wide_high_q),
+    .blk_fault_tval_i(blk.fault_tval),
+    .blk_wide_i(out_q[0].wide)
 );

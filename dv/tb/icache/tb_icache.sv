@@ -83,8 +83,8 @@ module tb_icache
   task automatic fail(string what, logic [255:0] expected, logic [255:0] seen);
     errors++;
     if (errors <= 5) begin
-      $display("FAIL tb_icache seed=%0d cycle=%0d scenario=%s %s expected=%0h seen=%0h", seed, cycle, scenario, what,
-               expected, seen);
+      $display("FAIL tb_icache seed=%0d cycle=%0d scenario=%s %s expected=%0h seen=%0h", seed,
+               cycle, scenario, what, expected, seen);
     end
   endtask
 
@@ -158,19 +158,68 @@ module tb_icache
     return 0;
   endfunction
 
-  always_comb begin
-    itlb_fetch_if.hit = tlb_hit(itlb_fetch_if.vaddr);
-    itlb_fetch_if.ppn = itlb_fetch_if.vaddr[PA_W-1:12];
-    itlb_fetch_if.fault = itlb_fetch_if.hit && itlb_fetch_if.vaddr[VA_W-1];
-    itlb_fetch_if.cause = EXC_INSTR_ACCESS_FAULT;
-    itlb_fetch_if.level = 2'd0;
-    itlb_fetch_if.global_page = 1'b0;
-    itlb_prefetch_if.hit = tlb_hit(itlb_prefetch_if.vaddr);
-    itlb_prefetch_if.ppn = itlb_prefetch_if.vaddr[PA_W-1:12];
-    itlb_prefetch_if.fault = itlb_prefetch_if.hit && itlb_prefetch_if.vaddr[VA_W-1];
-    itlb_prefetch_if.cause = EXC_INSTR_ACCESS_FAULT;
-    itlb_prefetch_if.level = 2'd0;
-    itlb_prefetch_if.global_page = 1'b0;
+  // the itlb answers in the cycle after the lookup
+  always @(posedge clk) begin
+    itlb_fetch_if.hit <= tlb_hit(itlb_fetch_if.vaddr);
+    itlb_fetch_if.ppn <= itlb_fetch_if.vaddr[PA_W-1:12];
+    itlb_fetch_if.fault <= tlb_hit(itlb_fetch_if.vaddr) && itlb_fetch_if.vaddr[VA_W-1];
+    itlb_fetch_if.cause <= EXC_INSTR_ACCESS_FAULT;
+    itlb_fetch_if.level <= 2'd0;
+    itlb_fetch_if.global_page <= 1'b0;
+    itlb_prefetch_if.hit <= tlb_hit(itlb_prefetch_if.vaddr);
+    itlb_prefetch_if.ppn <= itlb_prefetch_if.vaddr[PA_W-1:12];
+    itlb_prefetch_if.fault <= tlb_hit(itlb_prefetch_if.vaddr) && itlb_prefetch_if.vaddr[VA_W-1];
+    itlb_prefetch_if.cause <= EXC_INSTR_ACCESS_FAULT;
+    itlb_prefetch_if.level <= 2'd0;
+    itlb_prefetch_if.global_page <= 1'b0;
+  end
+
+  // bit flips in the arrays, made at a clock edge while the cache is idle
+  int unsigned flip_serial;
+  int unsigned flip_done;
+  bit flip_tag;
+  int unsigned flip_set;
+  int unsigned flip_way;
+  int unsigned flip_half;
+  int unsigned flip_bit;
+
+  always @(posedge clk) begin
+    if (flip_serial != flip_done && flip_tag) begin
+      if (flip_bit == PPN_W)
+        dut.u_tags.parity_q[flip_set][flip_way] = !dut.u_tags.parity_q[flip_set][flip_way];
+      else
+        dut.u_tags.tag_q[flip_set][flip_way][flip_bit] = !dut.u_tags.tag_q[flip_set][flip_way][flip_bit];
+      flip_done = flip_serial;
+    end
+  end
+
+  for (genvar way = 0; way < IC_WAYS; way++) begin : g_flip_way
+    for (genvar half = 0; half < 2; half++) begin : g_flip_half
+      always @(posedge clk) begin
+        if (flip_serial != flip_done && !flip_tag && flip_way == way && flip_half == half) begin
+          if (flip_bit < 256)
+            dut.g_way[way].g_half[half].u_data.g_flops.mem[flip_set][flip_bit] =
+                !dut.g_way[way].g_half[half].u_data.g_flops.mem[flip_set][flip_bit];
+          else
+            dut.g_way[way].g_half[half].u_check.g_flops.mem[flip_set][flip_bit-256] =
+                !dut.g_way[way].g_half[half].u_check.g_flops.mem[flip_set][flip_bit-256];
+          flip_done = flip_serial;
+        end
+      end
+    end
+  end
+
+  // launches beside an install of another way, and reads held back behind a discarded one
+  int unsigned cov_install_launch;
+  int unsigned cov_behind_discard;
+  int unsigned cov_two_misses;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (dut.launch && dut.install_ways != '0) cov_install_launch++;
+      if (dut.u_fill.behind_discard != '0) cov_behind_discard++;
+      if (dut.demand_alloc == 2'b11) cov_two_misses++;
+    end
   end
 
   // ftq stub, entry index is the block sequence modulo 48
@@ -224,10 +273,10 @@ module tb_icache
   always_comb begin
     if (int'(rd_if.idx) < FTQ_ENTRIES) begin
       rd_if.start = entry_start[rd_if.idx];
-      rd_if.pred = entry_pred(int'(rd_if.idx));
+      rd_if.pred  = entry_pred(int'(rd_if.idx));
     end else begin
       rd_if.start = '0;
-      rd_if.pred = '0;
+      rd_if.pred  = '0;
     end
   end
 
@@ -251,6 +300,13 @@ module tb_icache
   bit req_redirect;
   redirect_cause_e req_cause;
   vaddr_t req_target;
+  logic [PC_W-VA_W-1:0] req_high;
+
+  // first block after a redirect whose target bits 63 to 41 are not a sign extension
+  bit wide_armed;
+  longint unsigned wide_seq;
+  logic [PC_W-VA_W-1:0] wide_high;
+  int unsigned cov_wide;
 
   // per-cycle decisions
   bit do_redirect;
@@ -280,7 +336,7 @@ module tb_icache
   task automatic shadow_clear();
     for (int s = 0; s < IC_SETS; s++) begin
       for (int w = 0; w < IC_WAYS; w++) begin
-        shadow_valid[s][w] = 0;
+        shadow_valid[s][w]  = 0;
         shadow_report[s][w] = 0;
       end
     end
@@ -295,6 +351,8 @@ module tb_icache
   endtask
 
   task automatic stub_reset();
+    wide_armed = 0;
+    wide_seq = '1;
     bpu_seq = 0;
     prefetch_seq = 0;
     fetch_seq = 0;
@@ -323,6 +381,8 @@ module tb_icache
     redirect_if.ftq_idx = '0;
     redirect_if.offset = '0;
     redirect_if.target = '0;
+    redirect_if.target_wide = 1'b0;
+    redirect_if.target_high = '0;
     redirect_if.flush_all = 1'b0;
     redirect_if.inclusive = 1'b0;
     redirect_if.kind = BR_NONE;
@@ -358,7 +418,8 @@ module tb_icache
     vaddr_t start;
     if (chance(jump_percent)) begin
       start = vaddr_t'(region_base + (rnd() % region_size));
-      if (conflict_mode) start = vaddr_t'(region_base + 'h1000 * below(16) + 'h40 * below(4) + 2 * below(32));
+      if (conflict_mode)
+        start = vaddr_t'(region_base + 'h1000 * below(16) + 'h40 * below(4) + 2 * below(32));
       if (chance(poison_percent)) start = vaddr_t'(POISON_BASE + (rnd() % POISON_SIZE));
       if (chance(itlb_fault_percent)) start[VA_W-1] = 1'b1;
     end else begin
@@ -417,8 +478,8 @@ module tb_icache
 
   // a line read by a block taken at cycle t can only have been replaced after t, so the report of
   // that replacement is searched from t on and not from the delivery, which may come later
-  task automatic shadow_use(longint unsigned line, logic [IC_SET_W-1:0] set, logic [IC_WAY_W-1:0] way,
-                            longint unsigned taken_at);
+  task automatic shadow_use(longint unsigned line, logic [IC_SET_W-1:0] set,
+                            logic [IC_WAY_W-1:0] way, longint unsigned taken_at);
     int unsigned s;
     int unsigned w;
     s = int'(line % IC_SETS);
@@ -430,12 +491,14 @@ module tb_icache
     for (int other = 0; other < IC_WAYS; other++) begin
       if (other != w && shadow_valid[s][other] && shadow_line[s][other] == line
           && shadow_report[s][other] < shadow_taken[s][other])
-        fail($sformatf("line %0h in ways %0d and %0d of set %0d", line << 6, other, w, s), other, w);
+        fail($sformatf("line %0h in ways %0d and %0d of set %0d", line << 6, other, w, s), other,
+             w);
     end
     if (shadow_valid[s][w] && shadow_line[s][w] != line && shadow_report[s][w] < shadow_taken[s][w])
-      fail($sformatf("way %0d of set %0d replaced without inval", w, s), shadow_line[s][w] << 6, line << 6);
+      fail($sformatf("way %0d of set %0d replaced without inval", w, s), shadow_line[s][w] << 6,
+           line << 6);
     shadow_valid[s][w] = 1;
-    shadow_line[s][w] = line;
+    shadow_line[s][w]  = line;
     shadow_taken[s][w] = taken_at;
   endtask
 
@@ -453,7 +516,8 @@ module tb_icache
     longint unsigned line1;
 
     if (taken_q.size() == 0) begin
-      fail("block delivered that fetch never took or a redirect flushed", 0, {blk_if.ftq_idx, blk_if.start});
+      fail("block delivered that fetch never took or a redirect flushed", 0, {
+           blk_if.ftq_idx, blk_if.start});
       return;
     end
     seq = taken_q.pop_front();
@@ -465,15 +529,30 @@ module tb_icache
     if (blk_if.start !== entry_start[i]) fail("blk.start", entry_start[i], blk_if.start);
 
     expect_block(entry_start[i], last, fault, fault_off, tlb_fault);
-    if (blk_if.fault !== fault) fail($sformatf("blk.fault start=%0h end=%0d", entry_start[i], last), fault, blk_if.fault);
+    if (seq == wide_seq) begin
+      fault = 1;
+      fault_off = 0;
+      tlb_fault = 1;
+      cov_wide++;
+      if (blk_if.fault_tval !== {wide_high, entry_start[i]})
+        fail("blk.fault_tval of a wide target", {wide_high, entry_start[i]}, blk_if.fault_tval);
+    end else if (fault && blk_if.fault === 1'b1 && blk_if.fault_tval !== pc_of(
+            entry_start[i] + vaddr_t'(2 * fault_off)
+        )) begin
+      fail("blk.fault_tval", pc_of(entry_start[i] + vaddr_t'(2 * fault_off)), blk_if.fault_tval);
+    end
+    if (blk_if.fault !== fault)
+      fail($sformatf("blk.fault start=%0h end=%0d", entry_start[i], last), fault, blk_if.fault);
     if (fault && blk_if.fault === 1'b1) begin
-      if (blk_if.cause !== EXC_INSTR_ACCESS_FAULT) fail("blk.cause", EXC_INSTR_ACCESS_FAULT, blk_if.cause);
-      if (blk_if.fault_off !== OFF_W'(fault_off)) fail("blk.fault_off", fault_off, blk_if.fault_off);
+      if (blk_if.cause !== EXC_INSTR_ACCESS_FAULT)
+        fail("blk.cause", EXC_INSTR_ACCESS_FAULT, blk_if.cause);
+      if (blk_if.fault_off !== OFF_W'(fault_off))
+        fail("blk.fault_off", fault_off, blk_if.fault_off);
       if (tlb_fault) cov_tlb_fault++;
       else cov_axi_fault++;
       if (!fault_redirect_due && !halted) begin
         fault_redirect_due = 1;
-        fault_redirect_at = cycle + 1 + below(6);
+        fault_redirect_at  = cycle + 1 + below(6);
       end
     end
     if (tlb_fault) return;
@@ -484,7 +563,8 @@ module tb_icache
     line1 = (pa + 2 * last) >> 6;
     if (line1 != line0 && good > 0 && ((pa + 2 * (good - 1)) >> 6) == line1) begin
       cov_cross++;
-      if (entry_s0_end[i] != entry_end[i] && ((pa + 2 * entry_s0_end[i]) >> 6) == line0) cov_cross_lengthened++;
+      if (entry_s0_end[i] != entry_end[i] && ((pa + 2 * entry_s0_end[i]) >> 6) == line0)
+        cov_cross_lengthened++;
     end
 
     // bytes are checked unless a store before a pending FENCE.I may have changed them
@@ -493,7 +573,8 @@ module tb_icache
         logic [15:0] expected;
         expected = mem_parcel(pa + 2 * p);
         if (blk_if.data[16*p+:16] !== expected) begin
-          fail($sformatf("blk.data parcel %0d start=%0h end=%0d", p, entry_start[i], last), expected, blk_if.data[16*p+:16]);
+          fail($sformatf("blk.data parcel %0d start=%0h end=%0d", p, entry_start[i], last),
+               expected, blk_if.data[16*p+:16]);
           break;
         end
       end
@@ -537,13 +618,14 @@ module tb_icache
   // slave handshakes at the end of the cycle
   task automatic slave_sample();
     if (ar_pending && !(axi_if.arvalid === 1'b1 && axi_if.araddr === ar_pending_addr && axi_if.arid === ar_pending_id))
-      fail("arvalid dropped or changed before arready", {ar_pending_id, ar_pending_addr}, {axi_if.arvalid, axi_if.arid, axi_if.araddr});
+      fail("arvalid dropped or changed before arready", {ar_pending_id, ar_pending_addr}, {
+           axi_if.arvalid, axi_if.arid, axi_if.araddr});
     ar_pending = 0;
 
     if (axi_if.arvalid === 1'b1 && axi_if.arready === 1'b1) begin
       int unsigned id;
       longint unsigned line;
-      id = int'(axi_if.arid);
+      id   = int'(axi_if.arid);
       line = longint'(axi_if.araddr) >> 6;
       if (axi_if.araddr[5:0] !== 6'd0) fail("araddr alignment", 0, axi_if.araddr);
       if (axi_if.arlen !== 8'd3) fail("arlen", 3, axi_if.arlen);
@@ -553,14 +635,16 @@ module tb_icache
       if (axi_if.arprot !== 3'b111) fail("arprot", 3'b111, axi_if.arprot);
       if (slave_busy[id]) fail("arid reused before rlast", 0, id);
       for (int other = 0; other < 8; other++) begin
-        if (slave_busy[other] && slave_line[other] == line) fail("two reads of one line in flight", 0, axi_if.araddr);
+        if (slave_busy[other] && slave_line[other] == line)
+          fail("two reads of one line in flight", 0, axi_if.araddr);
       end
       slave_busy[id] = 1;
       slave_line[id] = line;
       slave_beat[id] = 0;
       slave_ready_at[id] = cycle + latency_min + below(latency_span + 1);
       for (int beat = 0; beat < 4; beat++) begin
-        for (int p = 0; p < 8; p++) slave_data[id][beat][16*p+:16] = mem_parcel((line << 6) + 16 * beat + 2 * p);
+        for (int p = 0; p < 8; p++)
+        slave_data[id][beat][16*p+:16] = mem_parcel((line << 6) + 16 * beat + 2 * p);
         slave_resp[id][beat] = 2'd0;
       end
       if (poisoned(line)) begin
@@ -573,7 +657,8 @@ module tb_icache
       read_cycle[line] = cycle;
       outstanding++;
       if (outstanding > max_outstanding) max_outstanding = outstanding;
-      if (outstanding > IC_FILL_BUFS) fail("more than eight reads outstanding", IC_FILL_BUFS, outstanding);
+      if (outstanding > IC_FILL_BUFS)
+        fail("more than eight reads outstanding", IC_FILL_BUFS, outstanding);
     end else if (axi_if.arvalid === 1'b1) begin
       ar_pending = 1;
       ar_pending_addr = axi_if.araddr;
@@ -600,14 +685,14 @@ module tb_icache
     stub_write_block();
     if (fetch_seq < bpu_seq) begin
       fetch_if.f_valid = 1'b1;
-      fetch_if.f_idx = FTQ_IDX_W'(index_of(fetch_seq));
+      fetch_if.f_idx   = FTQ_IDX_W'(index_of(fetch_seq));
       fetch_if.f_start = entry_start[index_of(fetch_seq)];
     end
     if (prefetch_seq < bpu_seq) begin
       fetch_if.pf_valid = 1'b1;
-      fetch_if.pf_idx = FTQ_IDX_W'(index_of(prefetch_seq));
+      fetch_if.pf_idx   = FTQ_IDX_W'(index_of(prefetch_seq));
       fetch_if.pf_start = entry_start[index_of(prefetch_seq)];
-      fetch_if.pf_pred = entry_pred(index_of(prefetch_seq));
+      fetch_if.pf_pred  = entry_pred(index_of(prefetch_seq));
     end
   endtask
 
@@ -615,9 +700,11 @@ module tb_icache
     redirect_cause_e cause;
     vaddr_t target;
     bit go;
+    logic [PC_W-VA_W-1:0] high;
     go = 0;
     target = vaddr_t'(region_base + (rnd() % region_size));
     cause = CAUSE_MISPREDICT;
+    high = '0;
     if (trigger_armed && beat_shown && slave_line[beat_id] == trigger_line && slave_beat[beat_id] == 3) begin
       go = 1;
       trigger_armed = 0;
@@ -626,6 +713,7 @@ module tb_icache
       go = 1;
       cause = req_cause;
       target = req_target;
+      high = req_high;
       req_redirect = 0;
     end else if (fence_armed && cycle >= fence_at) begin
       go = 1;
@@ -650,7 +738,13 @@ module tb_icache
     redirect_if.cause = cause;
     redirect_if.ftq_idx = FTQ_IDX_W'(index_of(fetch_seq + FTQ_ENTRIES - 1));
     redirect_if.offset = OFF_W'(below(16));
+    if (random_mode && chance(3)) high = (PC_W - VA_W)'(1 + below(1000));
+    if (high == '0) high = {(PC_W - VA_W) {target[VA_W-1]}};
     redirect_if.target = target;
+    redirect_if.target_high = high;
+    redirect_if.target_wide = high != {(PC_W - VA_W) {target[VA_W-1]}};
+    wide_armed = redirect_if.target_wide;
+    wide_high = high;
     redirect_if.flush_all = cause != CAUSE_PREDECODE;
     redirect_if.inclusive = !(cause inside {CAUSE_EXCEPTION, CAUSE_INTERRUPT, CAUSE_DEBUG_HALT});
     redirect_if.rvc = chance(50);
@@ -659,6 +753,8 @@ module tb_icache
 
   // a redirect drops every block not yet delivered
   task automatic apply_redirect();
+    wide_seq = wide_armed ? fetch_seq : '1;
+    wide_armed = 0;
     bpu_seq = fetch_seq;
     prefetch_seq = fetch_seq;
     taken_q.delete();
@@ -669,12 +765,12 @@ module tb_icache
     halted = cur_cause == CAUSE_DEBUG_HALT;
     if (halted) begin
       halt_release_due = 1;
-      halt_release_at = cycle + 5 + below(20);
+      halt_release_at  = cycle + 5 + below(20);
     end
     if (cur_cause == CAUSE_FENCE_I) begin
       cov_fence++;
       store_window = 0;
-      flush_cycle = cycle;
+      flush_cycle  = cycle;
     end
   endtask
 
@@ -723,8 +819,16 @@ module tb_icache
       inval_all_deadline = cycle + 4;
     end
     if (trace && (inval_if.valid !== 1'b0 || inval_if.all !== 1'b0 || do_redirect))
-      $display("trace cycle=%0d redirect=%0d cause=%0d inval valid=%b all=%b set=%0d way=%0d", cycle, do_redirect, cur_cause,
-               inval_if.valid, inval_if.all, inval_if.set, inval_if.way);
+      $display(
+          "trace cycle=%0d redirect=%0d cause=%0d inval valid=%b all=%b set=%0d way=%0d",
+          cycle,
+          do_redirect,
+          cur_cause,
+          inval_if.valid,
+          inval_if.all,
+          inval_if.set,
+          inval_if.way
+      );
     if (inval_if.valid === 1'b1) begin
       if (inval_if.all === 1'b1) begin
         shadow_clear();
@@ -743,7 +847,8 @@ module tb_icache
     if (!do_redirect) begin
       if (blk_stall) begin
         if (blk_if.valid !== 1'b1 || blk_if.ftq_idx !== blk_stall_idx || blk_if.start !== blk_stall_start)
-          fail("blk changed while ready was low", {blk_stall_idx, blk_stall_start}, {blk_if.valid, blk_if.ftq_idx, blk_if.start});
+          fail("blk changed while ready was low", {blk_stall_idx, blk_stall_start}, {
+               blk_if.valid, blk_if.ftq_idx, blk_if.start});
       end
       blk_stall = 0;
       if (blk_if.valid === 1'b1 && blk_if.ready) check_block();
@@ -832,8 +937,12 @@ module tb_icache
       step();
       n++;
       if (n > limit) begin
-        fail($sformatf("no progress: %0d blocks queued, %0d taken, %0d reads outstanding", script_q.size(),
-                       taken_q.size(), outstanding), 0, n);
+        fail($sformatf(
+             "no progress: %0d blocks queued, %0d taken, %0d reads outstanding",
+             script_q.size(),
+             taken_q.size(),
+             outstanding
+             ), 0, n);
         return;
       end
     end
@@ -861,7 +970,8 @@ module tb_icache
   endtask
 
   task automatic expect_reads(longint unsigned addr, int unsigned count);
-    if (reads_of(addr) != count) fail($sformatf("reads of line %0h", addr & ~64'h3f), count, reads_of(addr));
+    if (reads_of(addr) != count)
+      fail($sformatf("reads of line %0h", addr & ~64'h3f), count, reads_of(addr));
   endtask
 
   initial begin
@@ -878,12 +988,17 @@ module tb_icache
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 100000;
     trace = $test$plusargs("trace");
-    rng = 64'h2545_f491_4f6c_dd1d ^ (longint'(seed) * 64'h9e37_79b9_7f4a_7c15);
+    rng   = 64'h2545_f491_4f6c_dd1d ^ (longint'(seed) * 64'h9e37_79b9_7f4a_7c15);
     if (rng == 0) rng = 1;
     errors = 0;
     cycle = 0;
     tlb_next = 0;
     max_outstanding = 0;
+    flip_serial = 0;
+    flip_done = 0;
+    wide_armed = 0;
+    wide_seq = '1;
+    req_high = '0;
     default_knobs();
     drive_idle();
     rst = 1'b1;
@@ -904,12 +1019,13 @@ module tb_icache
     latency_span = 0;
     for (int n = 0; n < 24; n++) add_block(MAIN_BASE + 'h1000 + 64 * n, 15, 15);
     wait_idle(2000);
-    if (max_outstanding != IC_FILL_BUFS) fail("most reads outstanding at once", IC_FILL_BUFS, max_outstanding);
+    if (max_outstanding != IC_FILL_BUFS)
+      fail("most reads outstanding at once", IC_FILL_BUFS, max_outstanding);
     for (int n = 0; n < 24; n++) expect_reads(MAIN_BASE + 'h1000 + 64 * n, 1);
 
     // prefetch and demand fetch of one line
     begin_scenario("prefetch_and_demand");
-    latency_min = 60;
+    latency_min  = 60;
     latency_span = 0;
     add_block(MAIN_BASE + 'h2000, 15, 15);
     add_block(MAIN_BASE + 'h2040, 15, 15);
@@ -922,7 +1038,7 @@ module tb_icache
 
     // FENCE.I with fills in flight
     begin_scenario("fence_i_fills_in_flight");
-    latency_min = 60;
+    latency_min  = 60;
     latency_span = 0;
     for (int n = 0; n < 6; n++) add_block(MAIN_BASE + 'h3000 + 64 * n, 15, 15);
     for (int n = 0; n < 100 && outstanding < 6; n++) step();
@@ -941,9 +1057,9 @@ module tb_icache
 
     // redirect in the cycle the fill of a flushed block returns
     begin_scenario("redirect_on_fill_return");
-    latency_min = 30;
-    latency_span = 0;
-    trigger_line = (MAIN_BASE + 'h4000) >> 6;
+    latency_min   = 30;
+    latency_span  = 0;
+    trigger_line  = (MAIN_BASE + 'h4000) >> 6;
     trigger_armed = 1;
     trigger_fired = 0;
     add_block(MAIN_BASE + 'h4000, 15, 15);
@@ -970,9 +1086,11 @@ module tb_icache
     // line-crossing blocks, some lengthened by the final prediction
     begin_scenario("line_crossing");
     crossing_before = cov_cross;
-    for (int n = 0; n < 16; n++) add_block(MAIN_BASE + 'h5000 + 128 * n + 'h30, 15, (n % 2) ? 7 : 15);
+    for (int n = 0; n < 16; n++)
+    add_block(MAIN_BASE + 'h5000 + 128 * n + 'h30, 15, (n % 2) ? 7 : 15);
     wait_idle(2000);
-    if (cov_cross - crossing_before != 16) fail("line-crossing blocks delivered", 16, cov_cross - crossing_before);
+    if (cov_cross - crossing_before != 16)
+      fail("line-crossing blocks delivered", 16, cov_cross - crossing_before);
 
     // replacement of valid lines in one set
     begin_scenario("replacement");
@@ -988,7 +1106,8 @@ module tb_icache
     wait_idle(1000);
     blocks_before = cov_blocks;
     rate_start = cycle;
-    for (int n = 0; n < 128; n++) add_block(MAIN_BASE + 'h8000 + 64 * (n % 8) + 32 * ((n / 8) % 2), 15, 15);
+    for (int n = 0; n < 128; n++)
+    add_block(MAIN_BASE + 'h8000 + 64 * (n % 8) + 32 * ((n / 8) % 2), 15, 15);
     wait_idle(2000);
     hit_rate = real'(cov_blocks - blocks_before) / real'(cycle - rate_start);
     expect_reads(MAIN_BASE + 'h8000, 1);
@@ -999,12 +1118,93 @@ module tb_icache
     for (int n = 0; n < 64; n++) add_block(MAIN_BASE + 'h6000 + 38 * n, 15, 15);
     wait_idle(4000);
 
+    // parity errors in data, check bits and tags: the line is dropped, reported and read again
+    for (int kind = 0; kind < 4; kind++) begin
+      longint unsigned addr;
+      int unsigned way;
+      int unsigned inval_before;
+      begin_scenario($sformatf("parity_%0d", kind));
+      addr = MAIN_BASE + 'h9000 + 'h1000 * kind + 'h80;
+      add_block(addr, 15, 15);
+      wait_idle(400);
+      way = IC_WAYS;
+      for (int w = 0; w < IC_WAYS; w++) begin
+        if (shadow_valid[(addr>>6)%IC_SETS][w] && shadow_line[(addr>>6)%IC_SETS][w] == addr >> 6)
+          way = w;
+      end
+      if (way == IC_WAYS) begin
+        fail("line not found after its fill", 1, 0);
+        continue;
+      end
+      flip_tag = kind >= 2;
+      flip_set = int'((addr >> 6) % IC_SETS);
+      flip_way = way;
+      flip_half = below(2);
+      flip_bit = (kind == 0) ?
+          below(256) : (kind == 1) ? 256 + below(8) : (kind == 2) ? below(PPN_W) : PPN_W;
+      if (kind < 2) flip_half = 0;
+      flip_serial++;
+      step();
+      step();
+      inval_before = cov_inval;
+      add_block(addr, 15, 15);
+      wait_idle(400);
+      expect_reads(addr, 2);
+      if (cov_inval == inval_before) fail("no invalidation reported for a parity error", 1, 0);
+    end
+
+    // both lines of a crossing block miss and are requested together
+    begin_scenario("two_misses");
+    latency_min   = 60;
+    latency_span  = 0;
+    blocks_before = cov_two_misses;
+    add_block(MAIN_BASE + 'ha030, 15, 15);
+    wait_idle(600);
+    expect_reads(MAIN_BASE + 'ha000, 1);
+    expect_reads(MAIN_BASE + 'ha040, 1);
+    if (read_cycle[(MAIN_BASE+'ha040)>>6] > read_cycle[(MAIN_BASE+'ha000)>>6] + 4)
+      fail("second line of a two-line miss read after the first returned",
+           read_cycle[(MAIN_BASE+'ha000)>>6], read_cycle[(MAIN_BASE+'ha040)>>6]);
+    if (cov_two_misses == blocks_before) fail("cover two demand fills in one cycle", 1, 0);
+
+    // fills installed while hits go on in other ways
+    begin_scenario("install_beside_hits");
+    latency_min  = 4;
+    latency_span = 2;
+    for (int n = 0; n < 4; n++) add_block(MAIN_BASE + 'hb000 + 64 * n, 15, 15);
+    wait_idle(1000);
+    blocks_before = cov_install_launch;
+    for (int n = 0; n < 64; n++) begin
+      add_block(MAIN_BASE + 'hb000 + 64 * (n % 4), 15, 15);
+      if (n % 8 == 0) add_block(MAIN_BASE + 'hc000 + 64 * n, 15, 15);
+    end
+    wait_idle(4000);
+    if (cov_install_launch == blocks_before) fail("cover a launch beside an install", 1, 0);
+
+    // a line whose fill FENCE.I discarded is read again behind the discarded read
+    begin_scenario("fence_i_discard_reread");
+    latency_min  = 80;
+    latency_span = 0;
+    add_block(MAIN_BASE + 'hd000, 15, 15);
+    for (int n = 0; n < 100 && outstanding == 0; n++) step();
+    for (int n = 0; n < 10; n++) step();
+    start_fence(1);
+    for (int n = 0; n < 10 && fence_armed; n++) step();
+    step();
+    blocks_before = cov_behind_discard;
+    add_block(MAIN_BASE + 'hd000, 15, 15);
+    wait_idle(1000);
+    expect_reads(MAIN_BASE + 'hd000, 2);
+    if (cov_behind_discard == blocks_before) fail("cover a read held behind a discarded one", 1, 0);
+
     // random traffic
     begin_scenario("random");
     random_mode = 1;
     for (int c = 0; c < int'(cycles) && errors < 20; c++) begin
       if (c % 1000 == 0) begin
-        case (below(4))
+        case (below(
+            4
+        ))
           0: region_size = 64'h2000;
           1: region_size = 64'h6000;
           2: region_size = 64'h10000;
@@ -1044,11 +1244,14 @@ module tb_icache
     if (cov_inval == 0) fail("cover replacement report", 1, 0);
     if (cov_interleave == 0) fail("cover interleaved read data", 1, 0);
     if (cov_stall == 0) fail("cover align backpressure", 1, 0);
+    if (cov_install_launch == 0) fail("cover launch beside an install", 1, 0);
+    if (cov_wide == 0) fail("cover a redirect target beyond 41 bits", 1, 0);
 
     pass = errors == 0;
-    $display("%s tb_icache seed=%0d cycles=%0d blocks=%0d crossing=%0d faults=%0d fences=%0d redirects=%0d replaced=%0d hit_blocks_per_cycle=%.2f errors=%0d",
-             pass ? "PASS" : "FAIL", seed, cycle, cov_blocks, cov_cross, cov_axi_fault + cov_tlb_fault, cov_fence,
-             cov_redirect, cov_inval, hit_rate, errors);
+    $display(
+        "%s tb_icache seed=%0d cycles=%0d blocks=%0d crossing=%0d faults=%0d fences=%0d redirects=%0d replaced=%0d hit_blocks_per_cycle=%.2f errors=%0d",
+        pass ? "PASS" : "FAIL", seed, cycle, cov_blocks, cov_cross, cov_axi_fault + cov_tlb_fault,
+        cov_fence, cov_redirect, cov_inval, hit_rate, errors);
     if (!pass) $fatal(1, "tb_icache failed");
     $finish;
   end
