@@ -91,6 +91,8 @@ module tb_itlb_miss_event;
     redirect.ftq_idx = '0;
     redirect.offset = '0;
     redirect.target = '0;
+    redirect.target_wide = 1'b0;
+    redirect.target_high = '0;
     redirect.flush_all = 1'b0;
     redirect.inclusive = 1'b0;
     redirect.kind = BR_NONE;

@@ -72,13 +72,18 @@ module nfe_fetch_smoke_tb;
     u_csr_if.boot_addr = '0;
     u_csr_if.satp = '0;
     u_csr_if.priv = PRIV_M;
+    // entry 0 grants every address, so s-mode fetches pass the pmp
     u_csr_if.pmpcfg = '0;
     u_csr_if.pmpaddr = '0;
+    u_csr_if.pmpcfg[0] = 8'h1f;
+    u_csr_if.pmpaddr[0] = '1;
     u_redirect_if.valid = 1'b0;
     u_redirect_if.cause = CAUSE_MISPREDICT;
     u_redirect_if.ftq_idx = '0;
     u_redirect_if.offset = '0;
     u_redirect_if.target = '0;
+    u_redirect_if.target_wide = 1'b0;
+    u_redirect_if.target_high = '0;
     u_redirect_if.flush_all = 1'b0;
     u_redirect_if.kind = BR_NONE;
     u_redirect_if.taken = 1'b0;
