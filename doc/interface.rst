@@ -36,8 +36,9 @@ wide. Translation is active when ``satp_i[63:60]`` is 8 (Sv39) and
 ``priv_i`` is below 3. In that mode an address whose bits 40 to 38 are not all
 equal gives an instruction page fault. Without translation, an address with
 bit 40 set gives an instruction access fault. A redirect target whose bits 63
-to 41 are not all equal to bit 40 cannot be represented, and the behavior for
-it is listed as a known issue.
+to 41 are not all equal to bit 40 is not fetched either. It gives one fault
+micro-op whose PC and trap value are the whole 64-bit target, with cause 12
+when translation is active and cause 1 otherwise.
 
 Ports
 -----
@@ -61,12 +62,38 @@ port              dir   width    meaning
 The CSR inputs may change at any time. The back end sends a context-change
 redirect after every write to satp, pmpcfg or pmpaddr and after every xRET, and
 the inputs hold their new values by the cycle in which that redirect is
-registered. Blocks fetched after the redirect use the new values. The PMP check
-is not built yet (see the known-issues list in the README), so the PMP inputs
-have no effect.
+registered. Blocks fetched after the redirect use the new values.
 
 Fetch starts one cycle after ``enable_i`` is first seen high out of reset.
 Lowering ``enable_i`` later has no effect until the next reset.
+
+PMP check
+~~~~~~~~~
+
+Every fetch block is checked for execute permission on its physical page,
+whether its micro-ops are then decoded or streamed from the micro-op cache. The
+prefetcher checks each page it walks to, and issues no read for a page that the
+check denies. The check works at a granularity of 4 KiB, so one result covers a
+block. The address fields of ``pmpcfg_i`` select the mode of each entry:
+
+===== ======= ===========================================================
+A     mode    range
+===== ======= ===========================================================
+0     OFF     none
+1     TOR     ``pmpaddr`` of the entry below (0 for entry 0) up to, not including, the entry's ``pmpaddr``
+2     NA4     none, NA4 is not selectable at this granularity and reads as OFF
+3     NAPOT   naturally aligned power of two given by the trailing ones of ``pmpaddr``
+===== ======= ===========================================================
+
+Bits 9 to 0 of ``pmpaddr_i`` lie below the granule. TOR reads them as zeros and
+NAPOT reads bits 8 to 0 as ones, so the smallest NAPOT range is one page. The
+lowest-numbered entry whose range holds the page decides. It allows the fetch
+when its X bit is set, or when ``priv_i`` is 3 and its L bit is clear. When no
+entry holds the page, the fetch is allowed in M mode and denied in S and U
+mode. A denied fetch gives an instruction access fault (cause 1) with the
+address of the first parcel on the denied page as trap value. A page fault of
+the translation is reported ahead of the PMP check, which only sees translated
+addresses.
 
 Micro-op queue
 ~~~~~~~~~~~~~~
@@ -238,7 +265,20 @@ fetch waiting for it receives an instruction access fault.
 A line is read once while a read of it is outstanding, so two reads in flight
 never carry the same address. The fill of a line completes on AXI even when the
 block that needed it was flushed, and it is installed unless a FENCE.I redirect
-was registered after the read was issued.
+was registered after the read was issued. A line needed again after such a
+FENCE.I gets a new fill buffer at once, and its read is issued after the last
+beat of the discarded read. When both lines of a line-crossing block miss, both
+reads are requested in the same cycle if two fill buffers are free.
+
+I-cache parity. Every 32 bits of line data and every tag carry an even parity
+bit, written with the line. A fetch checks the tags of every valid way in the
+set of its first line, and of the next set when the block crosses into the
+next line, and the parity of each 32-byte half that it reads from its hit
+ways. On an error the line (one way per cycle for tag errors) is invalidated,
+together with its micro-op cache windows, and the fetch is handled as a miss,
+so the line is read again from AXI. A fetch never delivers a byte or uses a
+tag whose parity check failed. Valid bits and replacement state are flops
+without parity.
 
 L2 TLB
 ~~~~~~
@@ -395,8 +435,9 @@ cause meaning                      PC and trap value
 12    instruction page fault       PC of the instruction, trap value the address of its first parcel that faulted
 ===== ============================ ==========================================================
 
-A 32-bit instruction whose second parcel lies on a page that faults therefore
-has the PC of its first parcel and the address of the second page as trap value.
+A 32-bit instruction whose second parcel lies on a page that faults, or that
+the PMP denies, therefore has the PC of its first parcel and the address of the
+second page as trap value.
 
 Fetch blocks
 ------------
@@ -605,9 +646,20 @@ in one cycle
 predecode correction for a block that an        dropped
 applied redirect flushes
 training write and lookup on one bank           the write is done, the lookup is launched again next cycle
-fill write and fetch read of one data macro     the fill is written, the fetch read waits one cycle
-FENCE.I and a fill in flight                    the fill completes on AXI and is discarded, a demand fetch for
-                                                its line reads it again
+fill write and fetch read of one data macro     the fill is written, and a fetch that hits in that way reads
+                                                again in the next cycle; fetches that hit in other ways go on
+FENCE.I and a fill in flight                    the fill completes on AXI and is discarded, a fetch or prefetch
+                                                of its line allocates a new buffer, whose read waits for the
+                                                last beat of the discarded one
+parity error and fill install in one cycle      the install and its replacement report go first, the parity
+                                                invalidation waits and the fetch reads again
+parity error and FENCE.I in one cycle           FENCE.I invalidates every line, the fetch is flushed
+two parity errors in one fetch                  one way is invalidated per cycle, the fetch reads again until
+                                                none is left
+fill install and a fetch of that line at once   the fetch misses and reads again, it issues no second read
+both lines of one block missing                 both reads requested together when two buffers are free
+PMP or satp write and fetch in flight           blocks fetched before the context-change redirect are flushed,
+                                                later blocks use the new values
 SFENCE.VMA and a walk in flight                 the walk completes and is not installed
 redirect in the cycle a fill returns            the fill is installed, the flushed fetch does not use it
 two fetches of one line                         one read, both wait for it
