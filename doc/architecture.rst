@@ -48,8 +48,8 @@ nfe_tage           bimodal base built, tagged tables and folded history not buil
 nfe_ras_ind        return stack built, indirect table not built
 nfe_ftq            built
 nfe_ctrl           built, with commit-time training of BTB and bimodal base
-nfe_itlb           built, PMP check not built
-nfe_icache         built, parity not built
+nfe_itlb           built, with the PMP check
+nfe_icache         built, with tag and data parity
 nfe_align          built
 nfe_decode         built
 nfe_uoc            being built
@@ -155,14 +155,23 @@ Translation and the I-cache
 ---------------------------
 
 ``nfe_itlb`` has 32 fully associative entries for 4 KiB, 2 MiB and 1 GiB pages
-with ASID and global bit. The fetch port and the prefetch port are answered in
-the same cycle from flops. Only the fetch port sends misses to the L2 TLB, one
-at a time. A walk outstanding at an SFENCE.VMA is not installed.
+with ASID and global bit. The fetch port and the prefetch port look up in the
+cycle of the request, and the match is registered. In the next cycle the PMP
+check (``nfe_pmp``) runs on the registered physical page and its result joins
+the answer, so the CAM match and the 16 range compares sit in different
+cycles. ``nfe_pmp`` decodes ``pmpcfg_i`` and ``pmpaddr_i`` into registered
+per-entry bounds (TOR) or base and mask (NAPOT), one cycle behind the inputs.
+That is safe because every PMP write arrives with a context-change redirect,
+which flushes every block in flight. Only the fetch port sends misses to the L2
+TLB, one at a time, from the registered answer. A lookup in the cycle of an
+install starts no walk, because it cannot see the entry being written. A walk
+outstanding at an SFENCE.VMA is not installed.
 
 ``nfe_icache`` is 32 KiB, 8-way, with 64 sets of 64-byte lines, virtually
 indexed by address bits 11 to 6 and physically tagged. Tags and valid bits are
 in flops, so FENCE.I clears every valid bit in one cycle. Data sits in one-port
-macros, one per way and 32-byte half. Eight fill buffers read lines as AXI4
+macros, one per way and 32-byte half, beside a flop array of their 8 parity
+bits. Eight fill buffers read lines as AXI4
 bursts of four 128-bit beats with the buffer index as ID. Buffers waiting to send
 their read address take turns through a round-robin arbiter (``nfe_arb_rr``),
 and blocks taken from the FTQ wait for the tag stage in a small FIFO
@@ -170,6 +179,48 @@ and blocks taken from the FTQ wait for the tag stage in a small FIFO
 prefetcher walks the prefetch pointer up to eight lines ahead of fetch. Every
 replaced or invalidated line is reported with its set and way, for the
 micro-op cache to keep inclusion.
+
+A block takes two cycles in the I-cache. In the launch cycle the data macros
+are read, the tag rows of the block's set and the next set are read from the
+flops (``nfe_icache_tags``) and registered, and the ITLB translates. A fill
+install writes only the macros of its way, so the launch goes on and that way
+is masked in the registered rows. In the tag stage the registered rows are
+compared with the registered physical page, the parity of every valid tag in
+the rows the block uses and of the halves it reads is checked per way ahead of
+the way select, and the block is rotated to its first parcel. A block whose
+tag hits a masked way, or whose line was installed beside its launch, reads
+again in the next cycle without a miss. A parity error invalidates one way per
+cycle through the same report port as replacement, and the block reads again
+or misses. When both lines of a block miss, both fills are requested in the
+same cycle. The pseudo-LRU row of each line that a block reads is written with
+a decoded enable, and an install wins a row that a hit touches in the same
+cycle.
+
+A fill buffer discarded by FENCE.I no longer covers its line for demand misses
+or the prefetcher. A new buffer for the line is allocated at once and holds its
+read address until the discarded read's last beat, so the AXI port never has
+two reads of one line outstanding.
+
+A redirect target whose bits 63 to 41 are not a sign extension of bit 40 is
+kept as a flag and the upper bits in the redirect register of ``nfe_ctrl``.
+The first block fetched after that redirect faults in the tag stage without a
+lookup, and its trap value (``fault_tval`` of the block interface) carries the
+whole target.
+
+Parity flips in verification. The harness option ``--parity-flips N`` binds
+``nfe_icache_flip`` (``dv/harness``) into ``nfe_icache``. It flips N bits, one
+at a time at a falling clock edge, in the tag, tag parity, data and data parity
+arrays through hierarchical references, preferring valid lines, and never
+flips a second bit into a word that already holds one. It keeps a map of the
+flipped words, clears it when a fill rewrites the line, and fails the run when
+a block leaves the tag stage with a flipped tag or half in its lines. The count
+and spacing come from the harness through two DPI functions,
+``nfe_parity_flip_count`` and ``nfe_parity_flip_gap``. The micro-op cache
+arrays can be covered the same way: a second module, bound into ``nfe_uoc``
+and placed in ``dv/harness``, reads the same two functions, flips bits in the
+micro-op cache tag flops and data macros, and checks its own delivery. The
+harness then splits N between the two, for example by halving the count that
+each module reads.
 
 Decode path
 -----------
@@ -288,8 +339,10 @@ AXI SLVERR or DECERR                   nothing installed, access fault to a wait
 L2 TLB page or access fault            fault micro-op with the cause and address
 page permission                        fault micro-op
 illegal instruction                    fault micro-op with the instruction bits
-I-cache or UOC parity                  not built yet
-PMP                                    not built yet
+I-cache tag or data parity             line invalidated and reported, the fetch reads it again from AXI
+UOC parity                             not built yet
+PMP denial                             access fault micro-op with the address of the denied page
+redirect target beyond 41 bits         fault micro-op with the whole target as PC and trap value
 ====================================== =========================================================
 
 Memories and timing
@@ -305,6 +358,7 @@ array               split                  macro
 =================== ====================== ==========================
 BTB                 4 ways x 4 banks       256 x 128
 I-cache data        8 ways x 2 halves      64 x 256
+I-cache data parity 8 ways x 2 halves      flops (64 x 8 each)
 bimodal             2 slots x 4 banks      flops (1,024 x 2 each)
 =================== ====================== ==========================
 
@@ -312,8 +366,8 @@ bimodal             2 slots x 4 banks      flops (1,024 x 2 each)
 path                                                  cycles after the registered redirect (cycle 0)
 ===================================================== ===============================================
 s0 and FTQ write, fetch takes the block by bypass     1
-ITLB, tag compare, data read                          2
-way select                                            3
+ITLB match, tag rows and data read                    2
+tag compare, PMP, parity and way select               3
 align                                                 4
 decode                                                5 and 6
 queue head                                            7
