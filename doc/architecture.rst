@@ -213,14 +213,16 @@ at a time at a falling clock edge, in the tag, tag parity, data and data parity
 arrays through hierarchical references, preferring valid lines, and never
 flips a second bit into a word that already holds one. It keeps a map of the
 flipped words, clears it when a fill rewrites the line, and fails the run when
-a block leaves the tag stage with a flipped tag or half in its lines. The count
-and spacing come from the harness through two DPI functions,
-``nfe_parity_flip_count`` and ``nfe_parity_flip_gap``. The micro-op cache
-arrays can be covered the same way: a second module, bound into ``nfe_uoc``
-and placed in ``dv/harness``, reads the same two functions, flips bits in the
-micro-op cache tag flops and data macros, and checks its own delivery. The
-harness then splits N between the two, for example by halving the count that
-each module reads.
+a block leaves the tag stage with a flipped tag or half in its lines, or when
+the run ends before every flip was made. The harness gives the count through
+the DPI function ``nfe_parity_flip_count`` and spreads the flips over the first
+nine tenths of the committed instructions through ``nfe_parity_flips_due``,
+the number of flips due so far. The micro-op cache arrays can be covered the
+same way: a second module, bound into ``nfe_uoc`` and placed in ``dv/harness``,
+reads the same two functions, flips bits in the micro-op cache tag flops and
+data macros, and checks that no streamed micro-op comes from a flipped word.
+To share N between the two caches, each module can take every second flip
+that falls due (the I-cache the even ones, the micro-op cache the odd ones).
 
 Decode path
 -----------

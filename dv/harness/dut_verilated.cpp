@@ -177,16 +177,23 @@ class VerilatedDut : public Dut {
 
 Dut *make_dut(int argc, char **argv, uint32_t seed) { return new VerilatedDut(argc, argv, seed); }
 
-// parity flips, read once by the bound flip modules
+// parity flips, spread over the first nine tenths of the committed instructions
 namespace {
 unsigned parity_flip_count = 0;
-unsigned parity_flip_gap = 1;
+const uint64_t *parity_flip_progress = nullptr;
+uint64_t parity_flip_total = 1;
 }  // namespace
 
-void dut_set_parity_flips(unsigned count, unsigned gap) {
+void dut_set_parity_flips(unsigned count, const uint64_t *committed, uint64_t total) {
   parity_flip_count = count;
-  parity_flip_gap = gap ? gap : 1;
+  parity_flip_progress = committed;
+  parity_flip_total = total ? total : 1;
 }
 
 extern "C" unsigned nfe_parity_flip_count() { return parity_flip_count; }
-extern "C" unsigned nfe_parity_flip_gap() { return parity_flip_gap; }
+
+extern "C" unsigned nfe_parity_flips_due() {
+  if (!parity_flip_progress) return 0;
+  uint64_t due = *parity_flip_progress * parity_flip_count * 10 / (parity_flip_total * 9) + 1;
+  return unsigned(std::min<uint64_t>(due, parity_flip_count));
+}

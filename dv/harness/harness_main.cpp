@@ -115,7 +115,7 @@ struct ResetWindow {
 }  // namespace
 
 void harness_hook_reset() __attribute__((weak));
-void dut_set_parity_flips(unsigned count, unsigned gap);
+void dut_set_parity_flips(unsigned count, const uint64_t *committed, uint64_t total);
 void harness_hook_cycle(uint64_t, const Ports &) __attribute__((weak));
 bool harness_hook_final(std::string &) __attribute__((weak));
 
@@ -172,8 +172,7 @@ int main(int argc, char **argv) {
   for (uint64_t at : options.reset_at)
     if (at > resets.back().end + 1) resets.push_back({at, at + 2 + rng() % 4});
 
-  // flips are spread over about the first half of the expected run
-  dut_set_parity_flips(options.parity_flips, options.parity_flips ? unsigned(log.size() / options.parity_flips) : 1);
+  dut_set_parity_flips(options.parity_flips, &stats.committed, log.size());
   std::unique_ptr<Dut> dut(make_dut(argc, argv, options.seed));
   Ports ports;
   ports.enable = true;

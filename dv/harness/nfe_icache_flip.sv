@@ -25,18 +25,16 @@ module nfe_icache_flip
 
   import "DPI-C" function int unsigned nfe_parity_flip_count();
 
-  import "DPI-C" function int unsigned nfe_parity_flip_gap();
+  import "DPI-C" function int unsigned nfe_parity_flips_due();
 
   // words holding one flipped bit; a second flip in the same word is never made
   logic [IC_SETS-1:0][IC_WAYS-1:0] tag_bad;
   logic [IC_SETS-1:0][IC_WAYS-1:0][1:0][WORDS-1:0] word_bad;
 
   int unsigned budget;
-  int unsigned gap;
   int unsigned applied;
   int unsigned applied_tag;
   int unsigned drops;
-  int unsigned countdown;
   longint unsigned cycle;
 
   // the flip of the next cycle, made at its falling edge before any read
@@ -50,13 +48,10 @@ module nfe_icache_flip
 
   initial begin
     budget = nfe_parity_flip_count();
-    gap = nfe_parity_flip_gap();
-    if (gap == 0) gap = 1;
     applied = 0;
     applied_tag = 0;
     drops = 0;
     cycle = 0;
-    countdown = 1 + ($urandom % (2 * gap));
     tag_bad = '0;
     word_bad = '0;
     flip_now = 1'b0;
@@ -66,6 +61,10 @@ module nfe_icache_flip
   function automatic int unsigned word_of(int unsigned bit_index);
     return (bit_index < WORDS * 32) ? bit_index / 32 : bit_index - WORDS * 32;
   endfunction
+
+  always @(negedge clk_i) begin
+    if (flip_now) applied++;
+  end
 
   // tag array
   always @(negedge clk_i) begin
@@ -116,31 +115,25 @@ module nfe_icache_flip
   // pick a bit for the next cycle, preferring valid lines
   task automatic pick();
     flip_now = 1'b0;
-    if (!rst_i && applied < budget) begin
-      if (countdown > 1) begin
-        countdown--;
-      end else begin
-        countdown = 1 + ($urandom % (2 * gap));
-        flip_set  = $urandom % IC_SETS;
-        flip_way  = $urandom % IC_WAYS;
-        for (int tries = 0; tries < 16 && !valid_i[flip_set][flip_way]; tries++) begin
-          flip_set = $urandom % IC_SETS;
-          flip_way = $urandom % IC_WAYS;
-        end
-        flip_tag  = ($urandom % 5) == 0;
-        flip_half = $urandom % 2;
-        flip_bit  = flip_tag ? $urandom % TAG_BITS : $urandom % HALF_BITS;
-        if (flip_tag) flip_now = !tag_bad[flip_set][flip_way];
-        else flip_now = !word_bad[flip_set][flip_way][flip_half][word_of(flip_bit)];
-        if (flip_now) begin
-          applied++;
-          flip_cycle = cycle + 1;
-          if (flip_tag) begin
-            applied_tag++;
-            tag_bad[flip_set][flip_way] = 1'b1;
-          end else begin
-            word_bad[flip_set][flip_way][flip_half][word_of(flip_bit)] = 1'b1;
-          end
+    if (!rst_i && applied < budget && applied < nfe_parity_flips_due()) begin
+      flip_set = $urandom % IC_SETS;
+      flip_way = $urandom % IC_WAYS;
+      for (int tries = 0; tries < 16 && !valid_i[flip_set][flip_way]; tries++) begin
+        flip_set = $urandom % IC_SETS;
+        flip_way = $urandom % IC_WAYS;
+      end
+      flip_tag  = ($urandom % 5) == 0;
+      flip_half = $urandom % 2;
+      flip_bit  = flip_tag ? $urandom % TAG_BITS : $urandom % HALF_BITS;
+      if (flip_tag) flip_now = !tag_bad[flip_set][flip_way];
+      else flip_now = !word_bad[flip_set][flip_way][flip_half][word_of(flip_bit)];
+      if (flip_now) begin
+        flip_cycle = cycle + 1;
+        if (flip_tag) begin
+          applied_tag++;
+          tag_bad[flip_set][flip_way] = 1'b1;
+        end else begin
+          word_bad[flip_set][flip_way][flip_half][word_of(flip_bit)] = 1'b1;
         end
       end
     end
