@@ -176,20 +176,6 @@ module nfe_icache
     end
   end
 
-  // line installed last cycle, not yet seen by a miss raised before it
-  logic  last_install_valid_q;
-  line_t last_install_line_q;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      last_install_valid_q <= 1'b0;
-      last_install_line_q  <= '0;
-    end else begin
-      last_install_valid_q <= install_valid && !fence_i;
-      last_install_line_q  <= install_line;
-    end
-  end
-
   // blocks taken from the ftq and not yet handed on
   pend_t [1:0] pend_peek;
   logic pend_full;
@@ -213,14 +199,8 @@ module nfe_icache
   out_t [OUT_DEPTH-1:0] out_q;
   logic [OUT_CNT_W-1:0] out_count_q;
 
-  // demand misses of up to two lines, their fill buffers and error responses
-  logic [1:0] miss_valid_q;
-  line_t [1:0] miss_line_q;
-  logic [1:0] wait_valid_q;
-  logic [1:0][AXI_ID_W-1:0] wait_id_q;
-  line_t [1:0] wait_line_q;
-  logic [1:0] error_valid_q;
-  line_t [1:0] error_line_q;
+  // demand misses of up to two lines
+  logic miss_busy;
 
   // take from the ftq
   logic fetch_take;
@@ -247,7 +227,7 @@ module nfe_icache
   assign launch_wide = launch_queued ? launch_pend.wide : wide_pending_q;
 
   assign launch = (launch_queued || fetch_take) && !flush && !stopped_q &&
-      !(|miss_valid_q) && !(|wait_valid_q) &&
+      !miss_busy &&
       ((out_count_q + OUT_CNT_W'(f2_valid_q)) < OUT_CNT_W'(OUT_DEPTH));
 
   // a launch behind a block that has to be read again is dropped
@@ -414,10 +394,6 @@ module nfe_icache
 
   always_comb begin
     for (int r = 0; r < 2; r++) begin
-      f2_error_line[r] = 1'b0;
-      for (int k = 0; k < 2; k++) begin
-        if (error_valid_q[k] && (error_line_q[k] == f2_line[r])) f2_error_line[r] = 1'b1;
-      end
       f2_installed_line[r] = f2_installed_q && (f2_installed_line_q == f2_line[r]);
     end
   end
@@ -605,86 +581,33 @@ module nfe_icache
   end
 
   // demand misses to fill buffers
-  logic [1:0] miss_matched;
-  logic [1:0][AXI_ID_W-1:0] miss_match_id;
-  logic [1:0] miss_installed;
-  logic [1:0] miss_request;
+  nfe_icache_miss #(
+      .LINE_W(LINE_W)
+  ) u_miss (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .flush_i(flush),
+      .fence_i(fence_i),
+      .stop_i(stop),
+      .miss_i(f2_miss),
+      .miss_line_i(f2_line),
+      .install_valid_i(install_valid),
+      .install_line_i(install_line),
+      .cover_i(fill_cover),
+      .line_i(fill_line),
+      .release_i(fill_release),
+      .release_error_i(fill_release_error),
+      .free_any_i(fill_free_any),
+      .free_two_i(fill_free_two),
+      .free_id_i(fill_free_id),
+      .alloc_o(demand_alloc),
+      .alloc_line_o(demand_line),
+      .check_line_i(f2_line),
+      .error_o(f2_error_line),
+      .busy_o(miss_busy)
+  );
 
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      miss_matched[k]  = 1'b0;
-      miss_match_id[k] = '0;
-      for (int b = 0; b < IC_FILL_BUFS; b++) begin
-        if (fill_cover[b] && (fill_line[b] == miss_line_q[k])) begin
-          miss_matched[k]  = 1'b1;
-          miss_match_id[k] = AXI_ID_W'(b);
-        end
-      end
-      miss_installed[k] = last_install_valid_q && (last_install_line_q == miss_line_q[k]);
-      miss_request[k]   = miss_valid_q[k] && !miss_installed[k] && !miss_matched[k] && !flush;
-    end
-  end
-
-  // both lines of a block are requested in the same cycle when two buffers are free
-  assign demand_alloc[0] = miss_request[0] && fill_free_any;
-  assign demand_alloc[1] = miss_request[1] && (miss_request[0] ? fill_free_two : fill_free_any);
-  assign demand_line = miss_line_q;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      miss_valid_q <= '0;
-      miss_line_q <= '0;
-      wait_valid_q <= '0;
-      wait_id_q <= '0;
-      wait_line_q <= '0;
-      error_valid_q <= '0;
-      error_line_q <= '0;
-    end else if (flush) begin
-      miss_valid_q  <= '0;
-      wait_valid_q  <= '0;
-      error_valid_q <= '0;
-    end else begin
-      for (int k = 0; k < 2; k++) begin
-        if (f2_miss[k]) begin
-          miss_valid_q[k] <= 1'b1;
-          miss_line_q[k]  <= f2_line[k];
-        end else if (miss_valid_q[k]) begin
-          if (miss_installed[k]) begin
-            miss_valid_q[k] <= 1'b0;
-          end else if (miss_matched[k]) begin
-            miss_valid_q[k] <= 1'b0;
-            if (fill_release[miss_match_id[k]]) begin
-              if (fill_release_error[miss_match_id[k]]) begin
-                error_valid_q[k] <= 1'b1;
-                error_line_q[k]  <= miss_line_q[k];
-              end
-            end else begin
-              wait_valid_q[k] <= 1'b1;
-              wait_id_q[k] <= miss_match_id[k];
-              wait_line_q[k] <= miss_line_q[k];
-            end
-          end else if (demand_alloc[k]) begin
-            miss_valid_q[k] <= 1'b0;
-            wait_valid_q[k] <= 1'b1;
-            wait_id_q[k] <= (k == 1 && miss_request[0]) ? fill_free_id[1] : fill_free_id[0];
-            wait_line_q[k] <= miss_line_q[k];
-          end
-        end
-
-        if (wait_valid_q[k] && fill_release[wait_id_q[k]]) begin
-          wait_valid_q[k] <= 1'b0;
-          if (fill_release_error[wait_id_q[k]]) begin
-            error_valid_q[k] <= 1'b1;
-            error_line_q[k]  <= wait_line_q[k];
-          end
-        end
-      end
-
-      if (stop) error_valid_q <= '0;
-    end
-  end
-
-  assign ev_miss_o = (|miss_valid_q) || (|wait_valid_q);
+  assign ev_miss_o = miss_busy;
 
   // output queue
   always_ff @(posedge clk_i) begin
