@@ -191,7 +191,8 @@ the way select, and the block is rotated to its first parcel. A block whose
 tag hits a masked way, or whose line was installed beside its launch, reads
 again in the next cycle without a miss. A parity error invalidates one way per
 cycle through the same report port as replacement, and the block reads again
-or misses. When both lines of a block miss, both fills are requested in the
+or misses. Demand misses wait in ``nfe_icache_miss``, which holds up to two
+lines, and when both lines of a block miss, both fills are requested in the
 same cycle. The pseudo-LRU row of each line that a block reads is written with
 a decoded enable, and an install wins a row that a hit touches in the same
 cycle.
