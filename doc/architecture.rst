@@ -214,8 +214,9 @@ at a time at a falling clock edge, in the tag, tag parity, data and data parity
 arrays through hierarchical references, preferring valid lines, and never
 flips a second bit into a word that already holds one. It keeps a map of the
 flipped words, clears it when a fill rewrites the line, and fails the run when
-a block leaves the tag stage with a flipped tag or half in its lines, or when
-the run ends before every flip was made. The harness gives the count through
+a block leaves the tag stage with a flipped tag or half in its lines, when a
+parity error is reported for a line that holds no flipped bit, or when the run
+ends before every flip was made. The harness gives the count through
 the DPI function ``nfe_parity_flip_count`` and spreads the flips over the first
 nine tenths of the committed instructions through ``nfe_parity_flips_due``,
 the number of flips due so far. The micro-op cache arrays can be covered the

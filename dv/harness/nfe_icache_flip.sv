@@ -16,6 +16,8 @@ module nfe_icache_flip
     input logic [IC_WAYS-1:0] install_ways_i,
     input logic [IC_SET_W-1:0] install_set_i,
     input logic drop_i,
+    input logic [IC_SET_W-1:0] drop_set_i,
+    input logic [IC_WAY_W-1:0] drop_way_i,
     input logic [IC_SETS-1:0][IC_WAYS-1:0] valid_i
 );
 
@@ -35,6 +37,7 @@ module nfe_icache_flip
   int unsigned applied;
   int unsigned applied_tag;
   int unsigned drops;
+  int unsigned drops_flipped;
   longint unsigned cycle;
 
   // the flip of the next cycle, made at its falling edge before any read
@@ -51,6 +54,7 @@ module nfe_icache_flip
     applied = 0;
     applied_tag = 0;
     drops = 0;
+    drops_flipped = 0;
     cycle = 0;
     tag_bad = '0;
     word_bad = '0;
@@ -157,7 +161,15 @@ module nfe_icache_flip
           $error("parity flip read without detection in set %0d way %0d", set_i[0], way_i[0]);
         end
       end
-      if (drop_i) drops++;
+      if (drop_i) begin
+        drops++;
+        if (tag_bad[drop_set_i][drop_way_i] || word_bad[drop_set_i][drop_way_i] != '0) begin
+          drops_flipped++;
+        end else begin
+          $error("parity error reported in set %0d way %0d, which holds no flipped bit",
+                 drop_set_i, drop_way_i);
+        end
+      end
       for (int w = 0; w < IC_WAYS; w++) begin
         if (install_ways_i[w]) begin
           tag_bad[install_set_i][w]  = 1'b0;
@@ -172,8 +184,8 @@ module nfe_icache_flip
   final begin
     if (budget != 0) begin
       $display(
-          "parity flips             %0d of %0d made (%0d in tags), %0d lines dropped on a parity error",
-          applied, budget, applied_tag, drops);
+          "parity flips             %0d of %0d made (%0d in tags), %0d lines dropped on a parity error (%0d holding a flip)",
+          applied, budget, applied_tag, drops, drops_flipped);
       if (applied < budget) $error("parity flips: the run ended before every flip was made");
     end
   end
@@ -192,5 +204,7 @@ bind nfe_icache nfe_icache_flip u_icache_flip (
     .install_ways_i(install_ways),
     .install_set_i(install_set),
     .drop_i(drop_valid),
+    .drop_set_i(drop_set),
+    .drop_way_i(drop_way),
     .valid_i(u_tags.valid_q)
 );
