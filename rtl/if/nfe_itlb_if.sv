@@ -1,7 +1,7 @@
 interface nfe_itlb_if;
   import nfe_pkg::*;
 
-  // lookup answered in the same cycle from flops
+  // lookup in the request cycle, answered with the pmp result in the next
   logic req;
   vaddr_t vaddr;
   logic hit;
