@@ -238,7 +238,6 @@ module nfe_itlb
   end
 
   // walk control
-
   assign walk_start = (walk_q == WALK_IDLE) && fetch_req_q && !fetch_answer_q.hit &&
       !redirect.valid;
   assign walk_resp = (walk_q == WALK_WAIT) && l2tlb.resp_valid;
