@@ -6,6 +6,8 @@ module tb_icache
   localparam int unsigned FTQ_WINDOW = 40;
   localparam longint unsigned MAIN_BASE = 64'h8000_0000;
   localparam longint unsigned POISON_BASE = 64'h9000_0000;
+  localparam longint unsigned DENY_BASE = 64'ha000_0000;
+  localparam longint unsigned DENY_SIZE = 64'h4000;
   localparam longint unsigned POISON_SIZE = 64'h4000;
 
   logic clk;
@@ -111,6 +113,11 @@ module tb_icache
     return pa >= POISON_BASE && pa < POISON_BASE + POISON_SIZE && mix(line) % 4 == 0;
   endfunction
 
+  // pages that the itlb denies like the pmp does, never read on AXI
+  function automatic bit denied(longint unsigned pa);
+    return pa >= DENY_BASE && pa < DENY_BASE + DENY_SIZE;
+  endfunction
+
   // axi slave, one read per id
   bit slave_busy[8];
   longint unsigned slave_line[8];
@@ -162,13 +169,21 @@ module tb_icache
   always @(posedge clk) begin
     itlb_fetch_if.hit <= tlb_hit(itlb_fetch_if.vaddr);
     itlb_fetch_if.ppn <= itlb_fetch_if.vaddr[PA_W-1:12];
-    itlb_fetch_if.fault <= tlb_hit(itlb_fetch_if.vaddr) && itlb_fetch_if.vaddr[VA_W-1];
+    itlb_fetch_if.fault <= tlb_hit(
+        itlb_fetch_if.vaddr
+    ) && (itlb_fetch_if.vaddr[VA_W-1] || denied(
+        longint'(itlb_fetch_if.vaddr[PA_W-1:0])
+    ));
     itlb_fetch_if.cause <= EXC_INSTR_ACCESS_FAULT;
     itlb_fetch_if.level <= 2'd0;
     itlb_fetch_if.global_page <= 1'b0;
     itlb_prefetch_if.hit <= tlb_hit(itlb_prefetch_if.vaddr);
     itlb_prefetch_if.ppn <= itlb_prefetch_if.vaddr[PA_W-1:12];
-    itlb_prefetch_if.fault <= tlb_hit(itlb_prefetch_if.vaddr) && itlb_prefetch_if.vaddr[VA_W-1];
+    itlb_prefetch_if.fault <= tlb_hit(
+        itlb_prefetch_if.vaddr
+    ) && (itlb_prefetch_if.vaddr[VA_W-1] || denied(
+        longint'(itlb_prefetch_if.vaddr[PA_W-1:0])
+    ));
     itlb_prefetch_if.cause <= EXC_INSTR_ACCESS_FAULT;
     itlb_prefetch_if.level <= 2'd0;
     itlb_prefetch_if.global_page <= 1'b0;
@@ -255,6 +270,7 @@ module tb_icache
   int unsigned redirect_percent;
   int unsigned itlb_fault_percent;
   int unsigned poison_percent;
+  int unsigned deny_percent;
   bit conflict_mode;
 
   function automatic int unsigned index_of(longint unsigned s);
@@ -307,6 +323,7 @@ module tb_icache
   longint unsigned wide_seq;
   logic [PC_W-VA_W-1:0] wide_high;
   int unsigned cov_wide;
+  int unsigned cov_denied;
 
   // per-cycle decisions
   bit do_redirect;
@@ -422,6 +439,7 @@ module tb_icache
         start = vaddr_t'(region_base + 'h1000 * below(16) + 'h40 * below(4) + 2 * below(32));
       if (chance(poison_percent)) start = vaddr_t'(POISON_BASE + (rnd() % POISON_SIZE));
       if (chance(itlb_fault_percent)) start[VA_W-1] = 1'b1;
+      if (chance(deny_percent)) start = vaddr_t'(DENY_BASE + (rnd() % DENY_SIZE));
     end else begin
       start = next_pc;
     end
@@ -467,7 +485,7 @@ module tb_icache
     line1 = (pa + 2 * last) >> 6;
     fault = 0;
     fault_off = 0;
-    tlb_fault = start[VA_W-1];
+    tlb_fault = start[VA_W-1] || denied(longint'(start[PA_W-1:0]));
     if (tlb_fault || poisoned(line0)) begin
       fault = 1;
     end else if (line1 != line0 && poisoned(line1)) begin
@@ -529,6 +547,7 @@ module tb_icache
     if (blk_if.start !== entry_start[i]) fail("blk.start", entry_start[i], blk_if.start);
 
     expect_block(entry_start[i], last, fault, fault_off, tlb_fault);
+    if (denied(longint'(entry_start[i][PA_W-1:0])) && !entry_start[i][VA_W-1]) cov_denied++;
     if (seq == wide_seq) begin
       fault = 1;
       fault_off = 0;
@@ -634,6 +653,7 @@ module tb_icache
       if (axi_if.arcache !== 4'b1111) fail("arcache", 4'b1111, axi_if.arcache);
       if (axi_if.arprot !== 3'b111) fail("arprot", 3'b111, axi_if.arprot);
       if (slave_busy[id]) fail("arid reused before rlast", 0, id);
+      if (denied(line << 6)) fail("read of a page that the itlb denies", 0, axi_if.araddr);
       for (int other = 0; other < 8; other++) begin
         if (slave_busy[other] && slave_line[other] == line)
           fail("two reads of one line in flight", 0, axi_if.araddr);
@@ -916,6 +936,7 @@ module tb_icache
     redirect_percent = 0;
     itlb_fault_percent = 0;
     poison_percent = 0;
+    deny_percent = 0;
     arready_percent = 100;
     rgap_percent = 0;
     latency_min = 20;
@@ -1197,6 +1218,13 @@ module tb_icache
     expect_reads(MAIN_BASE + 'hd000, 2);
     if (cov_behind_discard == blocks_before) fail("cover a read held behind a discarded one", 1, 0);
 
+    // a walk up to a denied page prefetches nothing from it
+    begin_scenario("denied_page");
+    for (int n = 0; n < 4; n++) add_block(DENY_BASE - 'h80 + 32 * n, 15, 15);
+    add_block(DENY_BASE + 'h20, 15, 15);
+    wait_idle(1000);
+    if (cov_denied == 0) fail("cover a denied page", 1, 0);
+
     // random traffic
     begin_scenario("random");
     random_mode = 1;
@@ -1221,6 +1249,7 @@ module tb_icache
         redirect_percent = below(3);
         itlb_fault_percent = chance(20) ? 3 : 0;
         poison_percent = chance(20) ? 5 : 0;
+        deny_percent = chance(20) ? 5 : 0;
         arready_percent = 30 + below(71);
         rgap_percent = below(40);
         tlb_walks = chance(50);
