@@ -415,13 +415,17 @@ block order, and within a block in address order.
 Prediction
 ----------
 
-This section defines every prediction of the main BTB, the bimodal base and the
-return stack as a function of the commit stream and of the cycles of lookups
-and training steps, so that a reference model can reproduce it. The micro-BTB
-(s0) only saves a bubble and is not part of this definition.
+This section defines every final prediction as a function of the commit stream
+and of the cycles of lookups and training steps, so that a reference model can
+reproduce it bit for bit. A final prediction is made from the main BTB, the
+bimodal base, the tagged TAGE tables, the indirect table and the return stack,
+over a global history of conditional-branch directions. The micro-BTB and the
+successor table of s0 only save bubbles and are not part of this definition.
 
 State
 ~~~~~
+
+N is ``TAGE_TABLES``.
 
 ==================== =====================================================================
 state                contents
@@ -430,19 +434,94 @@ BTB                  1,024 sets of 4 ways, each way a valid bit and an entry
 BTB entry            tag (20 bits), fall-through count ft (1 to 16), slot 0 and slot 1
 BTB slot             valid, kind, end offset (0 to 15), target (41 bits)
 bimodal              two tables (slot 0 and slot 1) of 4,096 two-bit counters
+tagged tables        T0 to T(N-1), each two slot halves (slot 0 and slot 1) of 512 entries
+tagged entry         valid, tag (9 bits), counter ctr (3 bits, 0 to 7), useful u (2 bits)
+indirect table       512 entries, each valid, tag (9 bits) and target (41 bits)
+global history       buffer G of 512 bits and pointer P of 9 bits
+folded registers     I_t (7 bits), C_t (9 bits) and D_t (8 bits) per tagged table, J (7 bits)
 return stack         32 entries of 41 bits and a 5-bit pointer
 ==================== =====================================================================
 
-Reset clears the BTB valid bits, the return-stack pointer and the return-stack
-entries. Counters are not reset. The definitions below never read a counter
-that has not been written.
+Reset clears the valid bits of the BTB, the tagged tables and the indirect
+table, the return-stack pointer and entries, G, P and every folded register.
+Counters, tags and targets are not reset. The definitions below never read a
+bimodal counter that has not been written, and a tagged or indirect entry whose
+valid bit is clear reads as all zeros.
 
 For a block start S, the BTB set is S[14:5] XOR (S[4:1] shifted left by 6),
 the tag is S[30:15] followed by S[4:1], and the bimodal index is S[16:5] XOR
 (S[4:1] shifted left by 8). The parcel bits S[4:1] are folded into the upper
-index bits because consecutive fall-through blocks share them. The BTB and
-bimodal arrays are split into four banks by S[6:5], which is also bits 1 to 0
-of the set and of the index, so consecutive blocks use different banks.
+index bits because consecutive fall-through blocks share them. Every array of
+this section is split into four banks by S[6:5], which is also bits 1 to 0 of
+the BTB set and of every index, so consecutive blocks use different banks.
+
+Global history
+~~~~~~~~~~~~~~
+
+The global history h is the sequence of conditional-branch directions shifted
+in by final predictions and repairs, h[0] the newest. It is held in G with the
+pointer P, and h[i] is G[(P - i) mod 512] for i from 0 to 255. Shifting in a bit
+b increments P modulo 512 and then writes b to G[P]. Bits of G other than h[0]
+to h[255] are left over from discarded paths and are not defined.
+
+The final prediction of a block shifts in one bit for each active cond slot,
+slot 0 first, up to and including the first taken slot: 1 for a taken slot and
+0 for a slot not taken. A block therefore shifts in 0, 1 or 2 bits, and only
+the last of them can be 1. The prediction reports this update as ``hist_cnt``
+(0 to 2) and ``hist_taken`` (the last bit, 0 when ``hist_cnt`` is 0).
+
+Tagged table t uses the history length L_t from the row of N below. The
+indirect table uses the length 16.
+
+== ===== ===== ===== ===== ===== ===== ===== =====
+N  L_0   L_1   L_2   L_3   L_4   L_5   L_6   L_7
+== ===== ===== ===== ===== ===== ===== ===== =====
+4  8     32    101   256
+5  8     20    51    128   256
+6  8     16    32    64    128   256
+7  8     14    25    45    81    144   256
+8  8     13    20    32    52    84    137   256
+== ===== ===== ===== ===== ===== ===== ===== =====
+
+A folded register of length L and width W holds the XOR of h[i] shifted left by
+(i mod W), over i from 0 to L - 1. I_t, C_t and D_t fold the length L_t to 7, 9
+and 8 bits, and J folds the length 16 to 7 bits. Shifting in a bit b changes a
+folded register F to rotl(F, 1) XOR b XOR (h[L - 1] shifted left by (L mod W)),
+where rotl rotates left within W bits and h[L - 1] is the bit that leaves the
+length. Both forms give the same value.
+
+Tagged tables
+~~~~~~~~~~~~~
+
+For a block start S and the history before the block, table t is read at the
+9-bit index idx_t and compared with the 9-bit tag tag_t:
+
+- idx_t[8:2] = S[13:7] XOR S[20:14] XOR (S[4:1] shifted left by 3) XOR I_t
+- idx_t[1:0] = S[6:5]
+- tag_t = S[29:21] XOR (S[4:1] shifted left by 5) XOR C_t XOR (D_t shifted
+  left by 1)
+
+Both slot halves of table t are read at idx_t. The entry of slot s hits when
+its valid bit is set and its tag equals tag_t. For slot s, the provider is the
+hitting table with the largest t, and the alternate is the hitting table with
+the largest t below the provider. The TAGE direction of slot s is the
+provider's: taken when its ctr is 4 or more. Without a provider it is the
+bimodal direction: taken when the slot's bimodal counter is 2 or 3. The
+alternate is used only in training.
+
+Indirect table
+~~~~~~~~~~~~~~
+
+For a block start S the indirect table is read at the 9-bit index idx_J and
+compared with the 9-bit tag tag_J:
+
+- idx_J[8:2] = S[13:7] XOR S[20:14] XOR (S[4:1] shifted left by 3) XOR J
+- idx_J[1:0] = S[6:5]
+- tag_J = S[29:21] XOR (S[4:1] shifted left by 5)
+
+The entry hits when its valid bit is set and its tag equals tag_J. A hit gives
+the target of an ind or icall slot, which only slot 1 can hold. Returns use the
+return stack.
 
 Final prediction
 ~~~~~~~~~~~~~~~~
@@ -457,52 +536,97 @@ state described below.
 3. On a hit, F = min(ft, L). A slot is active when it is valid and its end
    offset is below F. Inactive slots are reported with their valid bit clear.
 4. Active slots are tried in order, slot 0 first. A cond slot is taken when its
-   counter is 2 or 3. A slot of any other kind is always taken.
+   TAGE direction is taken. A slot of any other kind is always taken.
 5. The first taken slot ends the block at its end offset. The next block
-   starts at the return-stack top for a ret slot and at the slot's target for
-   every other kind.
+   starts at the return-stack top for a ret slot, at the indirect table's target
+   for an ind or icall slot when the indirect table hits, and at the slot's
+   target otherwise.
 6. Without a taken slot the block ends at F - 1 and the next block starts at
    S + 2F.
 
 The final prediction is reported as follows. The target is always the start
 of the next block, taken or not. The taken slot is 0 when the block is not
-taken. On a miss both slots are reported as 0. The metadata holds the way that
-hit (0 on a miss), the valid bits of the four ways of the set at the launch of
-the lookup, the entry read (0 on a miss), and for each slot its counter when the
-slot is active and cond, and 0 otherwise.
+taken. On a miss both slots are reported as 0. Slot targets are reported as the
+BTB holds them, also when the indirect table gave the next start. The history
+update is reported as ``hist_cnt`` and ``hist_taken``.
+
+The metadata holds:
+
+- the way that hit (0 on a miss), the valid bits of the four ways of the set at
+  the launch of the lookup, and the entry read (0 on a miss),
+- for each slot its bimodal counter when the slot is active and cond, and 0
+  otherwise,
+- for each tagged table t below N: idx_t, tag_t and, for each slot, the entry
+  read (valid, tag, ctr and u, all 0 when its valid bit is clear),
+- for the indirect table: idx_J, tag_J and the entry read (valid, tag and
+  target, all 0 when its valid bit is clear).
+
+Metadata fields of tables t at or above N are 0. The tagged and indirect
+metadata are recorded for every block, whatever its slots.
 
 The return stack is then updated by the taken slot: a call or icall pushes
 S + 2(end + 1), and a ret pops. A push increments the pointer modulo 32 and
 writes the entry at the new pointer, overwriting the oldest entry when the stack
 is full. A pop decrements the pointer modulo 32. The top is the entry at the
-pointer.
+pointer. The history then shifts in the block's update.
 
 Final predictions are made in the order in which s1 handles blocks, wrong path
 included. A block in s1 or s0 when a redirect is registered is discarded and
-has no effect on the return stack.
+has no effect on the return stack or the history. The lookup of a block
+therefore uses the history and return stack left by every earlier final
+prediction and repair.
 
 Snapshot and repair
 ~~~~~~~~~~~~~~~~~~~
 
-Each block records a snapshot of the return stack before its own update: the
-pointer and the top entry. A redirect that names entry k at offset o restores
-the pointer and the top entry from the snapshot of k. If the redirect includes
-the named instruction, a call or icall at o then pushes its PC plus its length,
+Each block records a snapshot of the state before its own update:
+
+- the return-stack pointer and top entry,
+- P, and I_t, C_t and D_t of every table t below N, and J (0 for t at or above
+  N),
+- for every table t below N, the bits h[L_t - 1], h[L_t - 2] and h[L_t - 3],
+  and for the indirect table h[15], h[14] and h[13] (0 for t at or above N).
+
+The last item is what the next three shifts drop from each folded register. It
+follows from the history and needs no separate check.
+
+A redirect that names entry k at offset o restores the pointer and the top
+entry of the return stack from the snapshot of k. If the redirect includes the
+named instruction, a call or icall at o then pushes its PC plus its length,
 and a ret at o pops. The named instruction's kind comes from a mispredict
 redirect or from predecode for a predecode correction. Other causes restore the
-snapshot only. The next block predicted after the
-redirect starts at the redirect target and sees the repaired stack.
+snapshot only.
+
+The same redirect restores P and every folded register from the snapshot of k
+and then shifts in, in order:
+
+1. a 0 for each active cond slot of k's final prediction whose end offset is
+   below o, slot 0 first (such a slot was predicted not taken, because the taken
+   slot of a block ends at or after every offset that a redirect can name),
+2. the redirect's taken bit, when the redirect includes the named instruction
+   and its kind is cond (the kind is none for every cause but mispredict and
+   predecode correction).
+
+A repair therefore shifts in up to three bits, and only the last can be 1. It
+is done in full in the cycle in which the redirect is applied. The history bits
+h[0] to h[255] after the repair are those before k's block followed by the
+shifted bits, because blocks younger than k write at most 2 (FTQ_DEPTH + 2)
+bits past k's pointer, which leaves the 256 bits before it intact in G.
+
+The next block predicted after the redirect starts at the redirect target and
+sees the repaired stack and history.
 
 Training
 ~~~~~~~~
 
 The training pointer visits committed entries in order, one per cycle at most.
-The training step of the entry taken in cycle t writes the BTB and bimodal
-arrays in cycle t + 2. A lookup launched in a cycle after the write sees it.
-When a write and a lookup need the same bank in one cycle, the write is done and
-the lookup is launched again in the next cycle. A lookup therefore sees exactly
-the writes of the cycles before its launch. The launch cycle of a block is the
-cycle before its final prediction.
+The training step of the entry taken in cycle t writes the BTB, bimodal,
+tagged and indirect arrays in cycle t + 2. A lookup launched in a cycle after
+the write sees it. Every write of one step lies in the bank S[6:5] of its
+block. When a cycle holds any training write and a lookup of the same bank,
+the writes are done and the lookup is launched again in the next cycle. A
+lookup therefore sees exactly the writes of the cycles before its launch. The
+launch cycle of a block is the cycle before its final prediction.
 
 Training uses only what the entry recorded at prediction time, never a new
 array read:
@@ -512,7 +636,7 @@ item       contents
 ========== ===============================================================================
 S          block start
 P          final prediction: hit, end, taken, taken slot, target, slots as reported
-M          way that hit, valid bits of the 4 ways of the set, the entry read, both counters
+M          the metadata of the final prediction
 R          the last redirect that named the entry: offset o, includes, kind, taken, length,
            branch target
 ========== ===============================================================================
@@ -520,12 +644,16 @@ R          the last redirect that named the entry: offset o, includes, kind, tak
 The last executed parcel X of the block is P's end without a redirect, o plus
 the length of the named instruction minus one parcel when R includes it, and
 o - 1 when R excludes it. A slot of P executed when its end offset is at most
-X. The direction of an executed cond slot is:
+X, except that nothing executed when R excludes the instruction at offset 0.
+The direction of an executed cond slot is:
 
 - R's taken bit when R includes the slot's instruction (end equals X) and R's
   kind is cond,
 - taken when there is no redirect and the slot is P's taken slot,
 - not taken otherwise.
+
+BTB and bimodal base
+^^^^^^^^^^^^^^^^^^^^
 
 The new entry E' starts as M's entry on a hit, or on a miss as an empty entry
 with the tag of S, ft 16 and both slots invalid. When R includes an
@@ -566,9 +694,51 @@ at the index of S when its value changes:
 - any other cond slot (new, changed in kind, or not active in P) gets 2 when it
   executed taken, and 1 otherwise. It is always written.
 
-Counters are written in the same cycle as the entry's BTB write, two cycles
-after the training step, whether or not the BTB entry itself is written.
-Cleared, invalid and dropped slots are written as all zeros.
+The bimodal counters follow these rules whether or not a tagged table provided
+the direction. Counters are written in the same cycle as the entry's BTB write,
+two cycles after the training step, whether or not the BTB entry itself is
+written. Cleared, invalid and dropped slots are written as all zeros.
+
+Tagged tables
+^^^^^^^^^^^^^
+
+Each slot position s at which P has an active, executed cond slot trains the
+tagged tables with the slot's direction d and the metadata of slot s. Other
+slot positions leave the tagged tables unchanged. Slot positions are those of
+P, so a branch that training moves to the other BTB slot starts afresh in the
+other slot half.
+
+The hits, provider p and alternate a are found again from M: an entry hits
+when M shows it valid with a tag equal to M's tag_t. The provider's prediction
+is taken when its ctr is 4 or more. The alternate's prediction is taken when
+its ctr is 4 or more, or without an alternate when the slot's bimodal counter in
+M is 2 or 3. The slot was mispredicted when d differs from P's direction for it
+(taken exactly when it is P's taken slot and P is taken).
+
+1. Provider: ctr moves one step toward d, saturating at 0 and 7. When the
+   provider's and the alternate's predictions differ, u moves one step up when
+   the provider's prediction equals d and one step down otherwise, saturating
+   at 0 and 3.
+2. Alternate: when the provider's u in M is 0 and there is an alternate, the
+   alternate's ctr moves one step toward d, saturating at 0 and 7.
+3. Allocation: when the slot was mispredicted, the candidates are the tables
+   above p (every table below N without a provider). If a candidate's entry is
+   invalid or has u 0 in M, the lowest such table gets a new entry: valid, tag
+   tag_t, ctr 4 when d is taken and 3 otherwise, u 0. Otherwise the u of every
+   candidate is decremented by one.
+
+A table takes at most one of these roles for one slot. Its entry of slot s is
+written at idx_t, with the valid bit set, when the new contents differ from
+the contents in M (valid, tag, ctr and u). Tables that take no role are not
+written.
+
+Indirect table
+^^^^^^^^^^^^^^
+
+When R includes an instruction of kind ind or icall that does not cross the
+block limit (X below L), the indirect entry at idx_J gets valid, tag tag_J and
+R's branch target. It is written unless M shows the entry valid with the same
+tag and target. Nothing else writes the indirect table.
 
 Observation points
 ------------------
@@ -579,17 +749,47 @@ are part of the specification, and their names do not change.
 ============================== =================================================================
 signal                         meaning in the cycle it is high
 ============================== =================================================================
-``u_bpu_ftq_if.s0_wr``         a block is written: ``s0_idx``, ``s0_start``, ``s0_snap``
+``u_bpu_ftq_if.s0_wr``         a block is written: ``s0_idx``, ``s0_start``, ``s0_snap``,
+                               ``s0_ghist``
 ``u_bpu_ftq_if.s1_wr``         final prediction ``s1_pred`` and metadata ``s1_meta`` of ``s1_idx``
 ``u_bpu_ftq_if.s1_override``   the s0 block of this cycle is discarded and s0 restarts
 ``u_redirect_if.valid``        a registered redirect is applied (all its fields)
 ``u_ftq_ctrl_if.tr_take``      training step of ``tr_idx`` with the entry ``tr_entry``
 ``u_train_if.btb_we``          BTB write of ``btb_entry`` to ``btb_set``, ``btb_way``
 ``u_train_if.bim_we``          counter writes of ``bim_ctr`` at ``bim_idx``
+``u_train_if.tage_we[t][s]``   write of ``tage_entry[t][s]`` to slot half s of table t at
+                               ``tage_idx[t]``, valid bit set
+``u_train_if.ind_we``          write of ``ind_entry`` to the indirect table at ``ind_idx``,
+                               valid bit set
 ============================== =================================================================
 
-``s0_snap`` is the return-stack pointer and top before the written block, so
-the first block written after a redirect shows the repaired stack.
+``s0_snap`` is the snapshot of the written block, so the first block written
+after a redirect shows the repaired return stack and history. ``s0_ghist`` is
+G as the block's lookup sees it, and bit (P - i) mod 512 of it, with P from
+``s0_snap``, is h[i] for i from 0 to 255. Its other bits are not defined.
+
+The fields of the structures in ``nfe_pkg`` map onto the names used above as
+follows. Arrays over tables have ``TAGE_MAX_TABLES`` (8) elements, and elements
+at or above N are 0.
+
+=============================================== =================================================
+field                                           meaning
+=============================================== =================================================
+``pred.hist_cnt``, ``pred.hist_taken``          history update of the block
+``snap.ras_ptr``, ``snap.ras_top``              return-stack pointer and top
+``snap.hist.ptr``                               P
+``snap.hist.fold[t].idx``, ``.tag1``, ``.tag2`` I_t, C_t, D_t
+``snap.hist.ind_fold``                          J
+``snap.hist.drop[t][j]``                        h[L_t - 1 - j], j from 0 to 2; element 8 for
+                                                the indirect table (h[15 - j])
+``meta.tage[t].idx``, ``meta.tage[t].tag``      idx_t, tag_t
+``meta.tage[t].slot[s]``                        entry of slot s read: ``v``, ``tag``, ``ctr``,
+                                                ``u``
+``meta.ind.idx``, ``meta.ind.tag``              idx_J, tag_J
+``meta.ind.v``, ``meta.ind.entry``              indirect entry read: valid, ``tag``, ``target``
+``tage_entry[t][s]``                            ``tag``, ``ctr``, ``u`` written
+``ind_entry``                                   ``tag``, ``target`` written
+=============================================== =================================================
 
 Where requests meet
 -------------------
