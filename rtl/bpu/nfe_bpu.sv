@@ -1,5 +1,4 @@
-// the FTQ owns its index space, and the tagged tables that TAGE_TABLES sizes are
-// not built yet, so neither parameter is read here
+// the FTQ owns its index space, so FTQ_DEPTH is not read here
 /* verilator lint_off UNUSEDPARAM */
 module nfe_bpu #(
     parameter int unsigned FTQ_DEPTH   = nfe_pkg::FTQ_DEPTH,
@@ -38,6 +37,9 @@ module nfe_bpu #(
     logic [STEPS-1:0][LOW_W:0] low_step;
     logic ubtb_hit;
     logic [UBTB_IDX_W-1:0] ubtb_idx;
+    hist_t hist;
+    logic [HIST_CNT_W-1:0] s0_hist_cnt;
+    logic s0_hist_taken;
   } s1_stage_t;
 
   logic started_q;
@@ -62,6 +64,14 @@ module nfe_bpu #(
   logic [OFF_W-1:0] ubtb_end_off;
   logic ubtb_taken;
   vaddr_t ubtb_target;
+  logic [HIST_CNT_W-1:0] ubtb_hist_cnt;
+  logic ubtb_hist_taken;
+
+  // history before the s0 block and the update s0 predicts for it
+  hist_t s0_hist;
+  logic [GHIST_BUF-1:0] s0_ghist;
+  logic [HIST_CNT_W-1:0] s0_hist_cnt;
+  logic s0_hist_taken;
 
   // s1 signals
   logic s1_live;
@@ -73,6 +83,10 @@ module nfe_bpu #(
   logic [BTB_SLOTS-1:0][1:0] bim_ctr;
   vaddr_t ras_top;
   snap_t ras_snap;
+  tage_meta_t [TAGE_MAX_TABLES-1:0] tage_meta;
+  logic ind_hit;
+  vaddr_t ind_target;
+  ind_meta_t ind_meta;
 
   vaddr_t step_addr[STEPS];
   logic [OFF_W:0] fall;
@@ -85,6 +99,10 @@ module nfe_bpu #(
   logic final_slot;
   vaddr_t final_next;
   br_kind_e final_kind;
+  logic [BTB_SLOTS-1:0] cond;
+  logic [HIST_CNT_W-1:0] final_hist_cnt;
+  logic final_hist_taken;
+  logic hist_differs;
   logic s1_override;
 
   logic ras_push;
@@ -94,6 +112,9 @@ module nfe_bpu #(
   logic repair_push;
   logic repair_pop;
   vaddr_t repair_addr;
+  logic [REPAIR_CNT_W-1:0] repair_hist_cnt;
+  logic repair_hist_taken;
+  logic train_write;
 
   // s0 sequential successor and block limit
   assign s0_limit = block_limit(s0_start_q);
@@ -104,8 +125,9 @@ module nfe_bpu #(
 
   // bank replay and stalls
   assign s0_bank = pred_bank(s0_start_q);
-  assign bank_conflict = (train.btb_we && (train.btb_set[BANK_W-1:0] == s0_bank))
-      || ((|train.bim_we) && (train.bim_idx[BANK_W-1:0] == s0_bank));
+  // every write of one training step lies in the bank of its block
+  assign train_write = train.btb_we || (|train.bim_we) || (|train.tage_we) || train.ind_we;
+  assign bank_conflict = train_write && (train.bim_idx[BANK_W-1:0] == s0_bank);
   assign s0_stall = ftq.full || bank_conflict || redirect.halted;
   assign s0_lookup = s0_valid_q && !bank_conflict;
   assign s0_wr = s0_valid_q && !s0_stall && !s1_override && !redirect.valid;
@@ -121,13 +143,38 @@ module nfe_bpu #(
       .end_off_o(ubtb_end_off),
       .taken_o(ubtb_taken),
       .target_o(ubtb_target),
+      .hist_cnt_o(ubtb_hist_cnt),
+      .hist_taken_o(ubtb_hist_taken),
       .wr_i(s1_override),
       .wr_hit_i(s1_q.ubtb_hit),
       .wr_hit_idx_i(s1_q.ubtb_idx),
       .wr_start_i(s1_q.start),
       .wr_end_off_i(final_end),
       .wr_taken_i(final_taken),
-      .wr_target_i(final_next)
+      .wr_target_i(final_next),
+      .wr_hist_cnt_i(final_hist_cnt),
+      .wr_hist_taken_i(final_hist_taken)
+  );
+
+  // global history, advanced by s0 and restored by override and repair
+  nfe_tage_hist #(
+      .TAGE_TABLES(TAGE_TABLES)
+  ) u_hist (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .hist_o(s0_hist),
+      .ghist_o(s0_ghist),
+      .advance_i(s0_wr),
+      .advance_cnt_i(s0_hist_cnt),
+      .advance_taken_i(s0_hist_taken),
+      .override_i(s1_override),
+      .override_hist_i(s1_q.hist),
+      .override_cnt_i(final_hist_cnt),
+      .override_taken_i(final_hist_taken),
+      .repair_i(redirect.valid),
+      .repair_hist_i(ftq.repair_snap.hist),
+      .repair_cnt_i(repair_hist_cnt),
+      .repair_taken_i(repair_hist_taken)
   );
 
   // s0 prediction to the ftq
@@ -137,6 +184,8 @@ module nfe_bpu #(
       ftq.s0_pred.end_off = ubtb_end_off;
       ftq.s0_pred.taken   = ubtb_taken;
       ftq.s0_pred.target  = ubtb_target;
+      ftq.s0_pred.hist_cnt = ubtb_hist_cnt;
+      ftq.s0_pred.hist_taken = ubtb_hist_taken;
     end else begin
       ftq.s0_pred.end_off = OFF_W'(s0_limit - 1'b1);
       ftq.s0_pred.target  = s0_seq_next;
@@ -145,7 +194,16 @@ module nfe_bpu #(
 
   assign ftq.s0_wr = s0_wr;
   assign ftq.s0_start = s0_start_q;
-  assign ftq.s0_snap = ras_snap;
+  assign ftq.s0_ghist = s0_ghist;
+
+  always_comb begin
+    ftq.s0_snap = ras_snap;
+    ftq.s0_snap.hist = s0_hist;
+  end
+
+  // history update that s0 predicts, from the same source as the next start
+  assign s0_hist_cnt = ubtb_hit ? ubtb_hist_cnt : '0;
+  assign s0_hist_taken = ubtb_hit && ubtb_hist_taken;
 
   // s0 state
   always_ff @(posedge clk_i) begin
@@ -181,6 +239,9 @@ module nfe_bpu #(
     s1_d.high_inc = s0_start_q[VA_W-1:LOW_W] + 1'b1;
     s1_d.ubtb_hit = ubtb_hit;
     s1_d.ubtb_idx = ubtb_idx;
+    s1_d.hist = s0_hist;
+    s1_d.s0_hist_cnt = s0_hist_cnt;
+    s1_d.s0_hist_taken = s0_hist_taken;
     for (int e = 0; e < BLOCK_PARCELS; e++) begin
       s1_d.in_limit[e] = (OFF_W + 1)'(e) < s0_limit;
     end
@@ -220,22 +281,38 @@ module nfe_bpu #(
       .train_entry_i(train.btb_entry)
   );
 
-  nfe_tage u_tage (
+  nfe_tage #(
+      .TAGE_TABLES(TAGE_TABLES)
+  ) u_tage (
       .clk_i(clk_i),
       .rst_i(rst_i),
       .lookup_i(s0_lookup),
       .lookup_start_i(s0_start_q),
+      .lookup_fold_i(s0_hist.fold),
       .s1_bank_i(pred_bank(s1_q.start)),
       .taken_o(bim_taken),
       .bim_ctr_o(bim_ctr),
+      .meta_o(tage_meta),
       .train_we_i(train.bim_we),
       .train_idx_i(train.bim_idx),
-      .train_ctr_i(train.bim_ctr)
+      .train_ctr_i(train.bim_ctr),
+      .tage_we_i(train.tage_we),
+      .tage_idx_i(train.tage_idx),
+      .tage_entry_i(train.tage_entry)
   );
 
   nfe_ras_ind u_ras_ind (
       .clk_i(clk_i),
       .rst_i(rst_i),
+      .lookup_i(s0_lookup),
+      .lookup_start_i(s0_start_q),
+      .lookup_fold_i(s0_hist.ind_fold),
+      .ind_hit_o(ind_hit),
+      .ind_target_o(ind_target),
+      .ind_meta_o(ind_meta),
+      .ind_we_i(train.ind_we),
+      .ind_idx_i(train.ind_idx),
+      .ind_entry_i(train.ind_entry),
       .push_i(ras_push),
       .pop_i(ras_pop),
       .push_addr_i(ras_push_addr),
@@ -266,9 +343,23 @@ module nfe_bpu #(
           && ({1'b0, btb_entry.slot[i].end_off} < btb_entry.ft)
           && s1_q.in_limit[btb_entry.slot[i].end_off];
       take[i] = active[i] && ((btb_entry.slot[i].kind != BR_COND) || bim_taken[i]);
-      slot_next[i] = (btb_entry.slot[i].kind == BR_RET) ? ras_top : btb_entry.slot[i].target;
+      cond[i] = active[i] && (btb_entry.slot[i].kind == BR_COND);
+      if (btb_entry.slot[i].kind == BR_RET) begin
+        slot_next[i] = ras_top;
+      end else if (ind_hit
+          && ((btb_entry.slot[i].kind == BR_IND) || (btb_entry.slot[i].kind == BR_ICALL))) begin
+        slot_next[i] = ind_target;
+      end else begin
+        slot_next[i] = btb_entry.slot[i].target;
+      end
     end
   end
+
+  // one history bit per cond slot up to the first taken one
+  assign final_hist_cnt = HIST_CNT_W'(cond[0]) + HIST_CNT_W'(cond[1] && !take[0]);
+  assign final_hist_taken = (cond[0] && take[0]) || (cond[1] && take[1] && !take[0]);
+  assign hist_differs = (final_hist_cnt != s1_q.s0_hist_cnt)
+      || (final_hist_taken != s1_q.s0_hist_taken);
 
   // final prediction
   always_comb begin
@@ -296,7 +387,7 @@ module nfe_bpu #(
   end
 
   assign s1_live = s1_valid_q && !redirect.valid;
-  assign s1_override = s1_live && (final_next != s0_start_q);
+  assign s1_override = s1_live && ((final_next != s0_start_q) || hist_differs);
 
   always_comb begin
     ftq.s1_pred = '0;
@@ -305,6 +396,8 @@ module nfe_bpu #(
     ftq.s1_pred.taken_slot = final_slot;
     ftq.s1_pred.target = final_next;
     ftq.s1_pred.btb_hit = btb_hit;
+    ftq.s1_pred.hist_cnt = final_hist_cnt;
+    ftq.s1_pred.hist_taken = final_hist_taken;
     if (btb_hit) begin
       ftq.s1_pred.slot = btb_entry.slot;
       for (int i = 0; i < BTB_SLOTS; i++) begin
@@ -318,6 +411,8 @@ module nfe_bpu #(
     ftq.s1_meta = '0;
     ftq.s1_meta.hit_way = btb_way;
     ftq.s1_meta.set_valid = btb_set_valid;
+    ftq.s1_meta.tage = tage_meta;
+    ftq.s1_meta.ind = ind_meta;
     if (btb_hit) begin
       ftq.s1_meta.entry = btb_entry;
     end
@@ -344,6 +439,21 @@ module nfe_bpu #(
   assign repair_push = repair_kind_valid
       && ((redirect.kind == BR_CALL) || (redirect.kind == BR_ICALL));
   assign repair_pop = repair_kind_valid && (redirect.kind == BR_RET);
+  // history repair: a zero for each predicted cond slot before the offset, then
+  // the named branch's direction
+  always_comb begin
+    logic named_cond;
+    named_cond = redirect.inclusive && (redirect.kind == BR_COND);
+    repair_hist_cnt = REPAIR_CNT_W'(named_cond);
+    for (int i = 0; i < BTB_SLOTS; i++) begin
+      if (ftq.repair_pred.slot[i].v && (ftq.repair_pred.slot[i].kind == BR_COND)
+          && (ftq.repair_pred.slot[i].end_off < redirect.offset)) begin
+        repair_hist_cnt = repair_hist_cnt + 1'b1;
+      end
+    end
+    repair_hist_taken = named_cond && redirect.taken;
+  end
+
   assign repair_addr = ftq.repair_start
       + VA_W'({redirect.offset, 1'b0}) + (redirect.rvc ? VA_W'(2) : VA_W'(4));
 

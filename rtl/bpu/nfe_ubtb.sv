@@ -14,6 +14,8 @@ module nfe_ubtb
     output logic [OFF_W-1:0] end_off_o,
     output logic taken_o,
     output vaddr_t target_o,
+    output logic [HIST_CNT_W-1:0] hist_cnt_o,
+    output logic hist_taken_o,
 
     // write of an s1 override
     input logic wr_i,
@@ -22,7 +24,9 @@ module nfe_ubtb
     input vaddr_t wr_start_i,
     input logic [OFF_W-1:0] wr_end_off_i,
     input logic wr_taken_i,
-    input vaddr_t wr_target_i
+    input vaddr_t wr_target_i,
+    input logic [HIST_CNT_W-1:0] wr_hist_cnt_i,
+    input logic wr_hist_taken_i
 );
 
   typedef struct packed {
@@ -30,6 +34,8 @@ module nfe_ubtb
     logic [OFF_W-1:0] end_off;
     logic taken;
     vaddr_t target;
+    logic [HIST_CNT_W-1:0] hist_cnt;
+    logic hist_taken;
   } ubtb_entry_t;
 
   localparam int unsigned TREE_NODES = UBTB_ENTRIES - 1;
@@ -69,6 +75,8 @@ module nfe_ubtb
   assign end_off_o = hit_entry.end_off;
   assign taken_o = hit_entry.taken;
   assign target_o = hit_entry.target;
+  assign hist_cnt_o = hit_entry.hist_cnt;
+  assign hist_taken_o = hit_entry.hist_taken;
 
   // victim: lowest free entry, else the tree
   always_comb begin
@@ -128,7 +136,9 @@ module nfe_ubtb
           start: wr_start_i,
           end_off: wr_end_off_i,
           taken: wr_taken_i,
-          target: wr_target_i
+          target: wr_target_i,
+          hist_cnt: wr_hist_cnt_i,
+          hist_taken: wr_hist_taken_i
       };
     end
   end

@@ -4,8 +4,9 @@ module nfe_ctrl
     // the build size overrides the package default, and nothing here depends on it
     // verilator lint_off VARHIDDEN
     // verilator lint_off UNUSEDPARAM
-    parameter int unsigned FTQ_DEPTH = nfe_pkg::FTQ_DEPTH
+    parameter int unsigned FTQ_DEPTH = nfe_pkg::FTQ_DEPTH,
     // verilator lint_on UNUSEDPARAM
+    parameter int unsigned TAGE_TABLES = nfe_pkg::TAGE_TABLES
     // verilator lint_on VARHIDDEN
 ) (
     input logic clk_i,
@@ -152,7 +153,9 @@ module nfe_ctrl
   // training, one entry per cycle
   assign ftq.tr_take = ftq.tr_valid;
 
-  nfe_ctrl_train u_train (
+  nfe_ctrl_train #(
+      .TAGE_TABLES(TAGE_TABLES)
+  ) u_train (
       .clk_i  (clk_i),
       .rst_i  (rst_i),
       .take_i (ftq.tr_take),

@@ -1,6 +1,10 @@
 module nfe_ctrl_train
   import nfe_pkg::*;
-(
+#(
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned TAGE_TABLES = nfe_pkg::TAGE_TABLES
+    // verilator lint_on VARHIDDEN
+) (
     input logic clk_i,
     input logic rst_i,
     input logic take_i,
@@ -29,11 +33,18 @@ module nfe_ctrl_train
     logic [BTB_SLOTS-1:0] direction;
     logic at_limit;
     logic page_cross;
+    logic pred_taken;
+    logic pred_taken_slot;
   } outcome_t;
 
   function automatic logic [1:0] ctr_step(logic [1:0] ctr, logic up);
     if (up) return (ctr == 2'd3) ? ctr : ctr + 2'd1;
     return (ctr == 2'd0) ? ctr : ctr - 2'd1;
+  endfunction
+
+  function automatic logic [TAGE_CTR_W-1:0] tage_ctr_step(logic [TAGE_CTR_W-1:0] ctr, logic up);
+    if (up) return (&ctr) ? ctr : ctr + 1'b1;
+    return (ctr == '0) ? ctr : ctr - 1'b1;
   endfunction
 
   // place a slot among the valid ones by end offset and keep two at most
@@ -89,6 +100,9 @@ module nfe_ctrl_train
   logic [1:0] way;
   logic [BTB_SLOTS-1:0] bim_write;
   logic [BTB_SLOTS-1:0][1:0] bim_next;
+  logic [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] tage_we;
+  tage_entry_t [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] tage_next;
+  logic ind_write;
 
   // stage 1: what the block executed
   always_comb begin
@@ -103,6 +117,8 @@ module nfe_ctrl_train
     outcome.kind = entry_i.res.kind;
     outcome.taken = entry_i.res.taken;
     outcome.br_target = entry_i.res.br_target;
+    outcome.pred_taken = entry_i.pred.taken;
+    outcome.pred_taken_slot = entry_i.pred.taken_slot;
 
     if (!entry_i.res.v) begin
       outcome.last_parcel = {1'b0, entry_i.pred.end_off};
@@ -248,14 +264,128 @@ module nfe_ctrl_train
     end
   end
 
+  // tagged tables, per slot position of the prediction
+  always_comb begin
+    tage_we   = '0;
+    tage_next = '0;
+    for (int slot = 0; slot < BTB_SLOTS; slot++) begin
+      logic trained;
+      logic direction;
+      logic mispredicted;
+      logic provider_pred;
+      logic alt_pred;
+      logic provider_u_zero;
+      logic any_free;
+      logic allocated;
+      logic [TAGE_MAX_TABLES-1:0] hit;
+      logic [TAGE_MAX_TABLES-1:0] provider;
+      logic [TAGE_MAX_TABLES-1:0] alternate;
+      logic [TAGE_MAX_TABLES-1:0] candidate;
+      logic [TAGE_MAX_TABLES-1:0] free;
+      logic [TAGE_MAX_TABLES-1:0] touched;
+      int unsigned seen;
+
+      trained = outcome_q.slot[slot].v && (outcome_q.slot[slot].kind == BR_COND)
+          && outcome_q.executed[slot];
+      direction = outcome_q.direction[slot];
+      mispredicted = direction
+          != (outcome_q.pred_taken && (outcome_q.pred_taken_slot == 1'(slot)));
+
+      // provider, alternate and the tables above the provider
+      hit = '0;
+      for (int t = 0; t < int'(TAGE_TABLES); t++) begin
+        hit[t] = outcome_q.meta.tage[t].slot[slot].v
+            && (outcome_q.meta.tage[t].slot[slot].tag == outcome_q.meta.tage[t].tag);
+      end
+      provider = '0;
+      alternate = '0;
+      candidate = '0;
+      seen = 0;
+      for (int t = int'(TAGE_TABLES) - 1; t >= 0; t--) begin
+        if (hit[t]) begin
+          if (seen == 0) provider[t] = 1'b1;
+          else if (seen == 1) alternate[t] = 1'b1;
+          seen++;
+        end
+        candidate[t] = (seen == 0);
+      end
+
+      provider_pred = 1'b0;
+      provider_u_zero = 1'b0;
+      alt_pred = outcome_q.meta.bim_ctr[slot][1];
+      for (int t = 0; t < int'(TAGE_TABLES); t++) begin
+        if (provider[t]) begin
+          provider_pred = outcome_q.meta.tage[t].slot[slot].ctr[TAGE_CTR_W-1];
+          provider_u_zero = outcome_q.meta.tage[t].slot[slot].u == '0;
+        end
+        if (alternate[t]) begin
+          alt_pred = outcome_q.meta.tage[t].slot[slot].ctr[TAGE_CTR_W-1];
+        end
+      end
+
+      // lowest free table above the provider
+      for (int t = 0; t < int'(TAGE_TABLES); t++) begin
+        free[t] = candidate[t] && (!outcome_q.meta.tage[t].slot[slot].v
+            || (outcome_q.meta.tage[t].slot[slot].u == '0));
+      end
+      any_free = |free;
+
+      touched = '0;
+      allocated = 1'b0;
+      for (int t = 0; t < int'(TAGE_TABLES); t++) begin
+        tage_read_t read;
+        tage_entry_t next;
+
+        read = outcome_q.meta.tage[t].slot[slot];
+        next = '{tag: read.tag, ctr: read.ctr, u: read.u};
+        if (provider[t]) begin
+          touched[t] = 1'b1;
+          next.ctr = tage_ctr_step(read.ctr, direction);
+          if (provider_pred != alt_pred) begin
+            next.u = ctr_step(read.u, provider_pred == direction);
+          end
+        end else if (alternate[t]) begin
+          touched[t] = provider_u_zero;
+          next.ctr = tage_ctr_step(read.ctr, direction);
+        end else if (mispredicted && candidate[t]) begin
+          if (!any_free) begin
+            touched[t] = 1'b1;
+            next.u = read.u - 1'b1;
+          end else if (free[t] && !allocated) begin
+            allocated = 1'b1;
+            touched[t] = 1'b1;
+            next = '{
+                tag: outcome_q.meta.tage[t].tag,
+                ctr: direction ? TAGE_CTR_W'(4) : TAGE_CTR_W'(3),
+                u: '0
+            };
+          end
+        end
+
+        tage_next[t][slot] = next;
+        tage_we[t][slot] = trained && touched[t] && ({1'b1, next} != read);
+      end
+    end
+  end
+
+  // indirect table, on a named ind or icall inside the block
+  assign ind_write = outcome_q.includes && !outcome_q.at_limit
+      && ((outcome_q.kind == BR_IND) || (outcome_q.kind == BR_ICALL))
+      && !(outcome_q.meta.ind.v && (outcome_q.meta.ind.entry.tag == outcome_q.meta.ind.tag)
+          && (outcome_q.meta.ind.entry.target == outcome_q.br_target));
+
   // stage 3: array writes
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      train.btb_we <= 1'b0;
-      train.bim_we <= '0;
+      train.btb_we  <= 1'b0;
+      train.bim_we  <= '0;
+      train.tage_we <= '0;
+      train.ind_we  <= 1'b0;
     end else begin
-      train.btb_we <= outcome_v_q && btb_write;
-      train.bim_we <= outcome_v_q ? bim_write : '0;
+      train.btb_we  <= outcome_v_q && btb_write;
+      train.bim_we  <= outcome_v_q ? bim_write : '0;
+      train.tage_we <= outcome_v_q ? tage_we : '0;
+      train.ind_we  <= outcome_v_q && ind_write;
     end
   end
 
@@ -266,6 +396,12 @@ module nfe_ctrl_train
       train.btb_entry <= update;
       train.bim_idx   <= bim_index(outcome_q.start);
       train.bim_ctr   <= bim_next;
+      for (int t = 0; t < TAGE_MAX_TABLES; t++) begin
+        train.tage_idx[t] <= outcome_q.meta.tage[t].idx;
+      end
+      train.tage_entry <= tage_next;
+      train.ind_idx <= outcome_q.meta.ind.idx;
+      train.ind_entry <= '{tag: outcome_q.meta.ind.tag, target: outcome_q.br_target};
     end
   end
 

@@ -7,6 +7,10 @@ interface nfe_bpu_ftq_if;
   vaddr_t s0_start;
   pred_t s0_pred;
   snap_t s0_snap;
+  // observation only, the FTQ keeps the snapshot instead
+  // verilator lint_off UNUSEDSIGNAL
+  logic [GHIST_BUF-1:0] s0_ghist;
+  // verilator lint_on UNUSEDSIGNAL
   logic full;
 
   // s1 rewrite with the final prediction
@@ -26,6 +30,7 @@ interface nfe_bpu_ftq_if;
       output s0_start,
       output s0_pred,
       output s0_snap,
+      output s0_ghist,
       input s0_idx,
       input full,
       output s1_wr,
@@ -61,6 +66,7 @@ interface nfe_bpu_ftq_if;
       input s0_start,
       input s0_pred,
       input s0_snap,
+      input s0_ghist,
       input full,
       input s1_wr,
       input s1_idx,

@@ -88,6 +88,35 @@ package nfe_pkg;
       '{8, 13, 20, 32, 52, 84, 137, 256}
   };
 
+  // tagged tables, one slot half of 512 entries per slot, banked like the BTB
+  localparam int unsigned TAGE_ROWS = 512;
+  localparam int unsigned TAGE_IDX_W = 9;
+  localparam int unsigned TAGE_BANKS = 4;
+  localparam int unsigned TAGE_FOLD_IDX_W = TAGE_IDX_W - 2;
+  localparam int unsigned TAGE_TAG_W = 9;
+  localparam int unsigned TAGE_TAG2_W = TAGE_TAG_W - 1;
+  localparam int unsigned TAGE_CTR_W = 3;
+  localparam int unsigned TAGE_U_W = 2;
+
+  // indirect target table
+  localparam int unsigned IND_ENTRIES = 512;
+  localparam int unsigned IND_IDX_W = 9;
+  localparam int unsigned IND_BANKS = 4;
+  localparam int unsigned IND_TAG_W = 9;
+  localparam int unsigned IND_HIST_LEN = 16;
+  localparam int unsigned IND_FOLD_W = IND_IDX_W - 2;
+
+  // history bits that a block or a repair shifts in
+  localparam int unsigned HIST_CNT_W = 2;
+  localparam int unsigned REPAIR_CNT_W = 2;
+  localparam int unsigned HIST_DROP = 3;
+
+  // history length of tagged table t, or of the indirect table past the last one
+  function automatic int unsigned hist_len(int unsigned tables, int unsigned t);
+    if (t >= tables) return IND_HIST_LEN;
+    return TAGE_HIST_LEN[tables-TAGE_MIN_TABLES][t];
+  endfunction
+
   // redirect causes; PREDECODE is raised inside the block only
   typedef enum logic [2:0] {
     CAUSE_MISPREDICT = 3'd0,
@@ -218,7 +247,7 @@ package nfe_pkg;
     btb_slot_t [BTB_SLOTS-1:0] slot;
   } btb_entry_t;
 
-  // prediction of one block
+  // prediction of one block; hist_taken is the last of hist_cnt shifted bits
   typedef struct packed {
     logic [OFF_W-1:0] end_off;
     logic taken;
@@ -226,7 +255,41 @@ package nfe_pkg;
     vaddr_t target;
     logic btb_hit;
     btb_slot_t [BTB_SLOTS-1:0] slot;
+    logic [HIST_CNT_W-1:0] hist_cnt;
+    logic hist_taken;
   } pred_t;
+
+  // tagged entry as stored, and as read with its valid bit
+  typedef struct packed {
+    logic [TAGE_TAG_W-1:0] tag;
+    logic [TAGE_CTR_W-1:0] ctr;
+    logic [TAGE_U_W-1:0] u;
+  } tage_entry_t;
+
+  typedef struct packed {
+    logic v;
+    logic [TAGE_TAG_W-1:0] tag;
+    logic [TAGE_CTR_W-1:0] ctr;
+    logic [TAGE_U_W-1:0] u;
+  } tage_read_t;
+
+  typedef struct packed {
+    logic [TAGE_IDX_W-1:0] idx;
+    logic [TAGE_TAG_W-1:0] tag;
+    tage_read_t [BTB_SLOTS-1:0] slot;
+  } tage_meta_t;
+
+  typedef struct packed {
+    logic [IND_TAG_W-1:0] tag;
+    vaddr_t target;
+  } ind_entry_t;
+
+  typedef struct packed {
+    logic [IND_IDX_W-1:0] idx;
+    logic [IND_TAG_W-1:0] tag;
+    logic v;
+    ind_entry_t entry;
+  } ind_meta_t;
 
   // state that training needs from the lookup
   typedef struct packed {
@@ -234,10 +297,29 @@ package nfe_pkg;
     logic [BTB_WAYS-1:0] set_valid;
     btb_entry_t entry;
     logic [BTB_SLOTS-1:0][1:0] bim_ctr;
+    tage_meta_t [TAGE_MAX_TABLES-1:0] tage;
+    ind_meta_t ind;
   } meta_t;
+
+  // folded history of one tagged table
+  typedef struct packed {
+    logic [TAGE_FOLD_IDX_W-1:0] idx;
+    logic [TAGE_TAG_W-1:0] tag1;
+    logic [TAGE_TAG2_W-1:0] tag2;
+  } tage_fold_t;
+
+  // global history before a block; drop[t] holds the bits that the next three
+  // shifts push out of table t's length, element TAGE_MAX_TABLES is the indirect table
+  typedef struct packed {
+    logic [GHIST_PTR_W-1:0] ptr;
+    tage_fold_t [TAGE_MAX_TABLES-1:0] fold;
+    logic [IND_FOLD_W-1:0] ind_fold;
+    logic [TAGE_MAX_TABLES:0][HIST_DROP-1:0] drop;
+  } hist_t;
 
   // speculative state before a block
   typedef struct packed {
+    hist_t hist;
     logic [RAS_PTR_W-1:0] ras_ptr;
     vaddr_t ras_top;
   } snap_t;
@@ -276,6 +358,20 @@ package nfe_pkg;
 
   function automatic logic [BIM_IDX_W-1:0] bim_index(vaddr_t start);
     return start[16:5] ^ {start[4:1], 8'b0};
+  endfunction
+
+  // tagged-table and indirect hashes; the bank bits stay the low index bits
+  function automatic logic [TAGE_IDX_W-1:0] tage_index(vaddr_t start,
+                                                       logic [TAGE_FOLD_IDX_W-1:0] fold);
+    return {start[13:7] ^ start[20:14] ^ {start[4:1], 3'b0} ^ fold, start[6:5]};
+  endfunction
+
+  function automatic logic [TAGE_TAG_W-1:0] tage_tag(vaddr_t start, tage_fold_t fold);
+    return start[29:21] ^ {start[4:1], 5'b0} ^ fold.tag1 ^ {fold.tag2, 1'b0};
+  endfunction
+
+  function automatic logic [IND_TAG_W-1:0] ind_tag(vaddr_t start);
+    return start[29:21] ^ {start[4:1], 5'b0};
   endfunction
 
   function automatic logic [1:0] pred_bank(vaddr_t start);

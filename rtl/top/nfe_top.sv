@@ -176,7 +176,8 @@ module nfe_top
   assign u_uoc_wr_if.block_end = 1'b0;
 
   nfe_ctrl #(
-      .FTQ_DEPTH(FTQ_DEPTH)
+      .FTQ_DEPTH  (FTQ_DEPTH),
+      .TAGE_TABLES(TAGE_TABLES)
   ) u_ctrl (
       .clk_i(clk_i),
       .rst_i(rst_i),

@@ -30,13 +30,17 @@ module tb_ubtb_victim;
       .end_off_o(end_off),
       .taken_o(taken),
       .target_o(target),
+      .hist_cnt_o(),
+      .hist_taken_o(),
       .wr_i(wr),
       .wr_hit_i(wr_hit),
       .wr_hit_idx_i(wr_hit_idx),
       .wr_start_i(wr_start),
       .wr_end_off_i(wr_end_off),
       .wr_taken_i(1'b1),
-      .wr_target_i(wr_start + vaddr_t'(64))
+      .wr_target_i(wr_start + vaddr_t'(64)),
+      .wr_hist_cnt_i('0),
+      .wr_hist_taken_i(1'b0)
   );
 
   always #5 clk_i = ~clk_i;
