@@ -43,11 +43,11 @@ Build status
 ================== ==============================================================
 unit               status
 ================== ==============================================================
-nfe_bpu            s0 and s1 pipeline, micro-BTB, main BTB, bimodal base, return stack
-nfe_tage           bimodal base built, tagged tables and folded history not built
-nfe_ras_ind        return stack built, indirect table not built
+nfe_bpu            s0 and s1 pipeline, micro-BTB, main BTB, global history, repair
+nfe_tage           bimodal base, tagged tables, folded history built
+nfe_ras_ind        return stack and indirect table built
 nfe_ftq            built
-nfe_ctrl           built, with commit-time training of BTB and bimodal base
+nfe_ctrl           built, with commit-time training of BTB, TAGE and indirect table
 nfe_itlb           built, PMP check not built
 nfe_icache         built, parity not built
 nfe_align          built
@@ -84,10 +84,12 @@ Prediction takes two stages.
 =========== =================================================================================
 stage       work
 =========== =================================================================================
-s0          micro-BTB lookup of the registered block start, next start in the same cycle;
-            FTQ write; BTB and bimodal index computed and their arrays read
-s1          BTB tag compare, slot and counter select, return stack, final prediction;
-            FTQ rewrite; override of s0 when the final next start differs
+s0          micro-BTB lookup of the registered block start, next start and history update
+            in the same cycle; FTQ write; BTB, bimodal, tagged-table and indirect indices
+            and tags hashed from the start and the folded registers, arrays read
+s1          BTB and TAGE tag compares, provider select, indirect and return-stack targets,
+            final prediction; FTQ rewrite; override of s0 when the final next start or
+            history update differs
 =========== =================================================================================
 
 The micro-BTB has 32 fully associative entries in flops and gives zero-bubble
@@ -95,19 +97,40 @@ taken branches. It is written from every s1 override and never affects a final
 prediction. The main BTB has 1,024 sets of four ways. Each entry holds a
 20-bit tag, the fall-through point and two branch slots. Slot 0 holds a
 conditional branch and slot 1 a branch of any kind. The bimodal base has one
-table of 4,096 two-bit counters per slot. The return stack has 32 entries in a
-circular buffer and overwrites its oldest entry when it overflows. The exact
+table of 4,096 two-bit counters per slot. ``TAGE_TABLES`` tagged tables (6 by
+default) of 1,024 entries each are split into two slot halves of 512, so one
+read gives both slots of a block. An entry holds a 9-bit tag, a 3-bit counter
+and a 2-bit useful counter, and valid bits are kept in flops because the arrays
+are not reset. The longest hitting table provides the direction, and the
+bimodal counter decides when none hits. The indirect table has 512 entries of a
+tag and a target and predicts ind and icall slots. The return stack has 32
+entries in a circular buffer and overwrites its oldest entry when it overflows.
+
+The global history of 256 conditional-branch directions lives in a 512-bit
+circular buffer with a pointer, with three folded registers per tagged table
+and one for the indirect table. s0 advances it by the history update that the
+micro-BTB predicts for the block (one bit per cond slot up to the taken one),
+and s1 restarts it from the block's own snapshot when the final update
+differs. The extra 256 bits of the buffer keep every bit that a repair can
+read, because the blocks in flight write at most 2 (FTQ_DEPTH + 2) bits ahead.
+Each block also records the three bits per history length that the next shifts
+drop, so a repair of up to three bits needs no read of the buffer and is done
+in the redirect cycle. The exact
 prediction and training rules are given in the interface specification,
 because the reference model reproduces every prediction.
 
 Return-stack state advances only with final predictions. Each FTQ entry keeps
-a snapshot of the stack pointer and top entry from before its block, and every
-redirect restores the snapshot of the named entry and then applies the named
-instruction if it executed.
+a snapshot of the stack pointer and top entry, the history pointer and every
+folded register from before its block, and every redirect restores the
+snapshot of the named entry, shifts in the not-taken cond slots before the
+named offset and then applies the named instruction if it executed.
 
 The two single-cycle loops are the micro-BTB loop (tag match, target select,
-next-start select) and the s1 override (macro clock-to-output, tag compare,
-counter select, slot and target select, next-start select). The s1 override
+next-start select) and the s1 override (macro clock-to-output, BTB and TAGE
+tag compares, provider select, slot and target select, next-start select).
+Index and tag hashes are XORs of registered values in s0. The history after
+an override is shifted from the registered snapshot of the s1 block, so the
+late final update only steers a few XOR levels. The s1 override
 has no adder, because the fall-through starts of s1 are computed in s0 from the
 registered start. The micro-BTB loop has one, the sequential next start of s0,
 which runs beside the tag match. The override also gates the s0 write, so its

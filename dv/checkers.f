@@ -6,6 +6,7 @@ dv/checkers/nfe_ftq_chk.sv
 dv/checkers/nfe_icache_chk.sv
 dv/checkers/nfe_itlb_chk.sv
 dv/checkers/nfe_ras_ind_chk.sv
+dv/checkers/nfe_tage_hist_chk.sv
 dv/checkers/nfe_ubtb_chk.sv
 dv/checkers/nfe_uopq_chk.sv
 dv/checkers/nfe_fifo_chk.sv

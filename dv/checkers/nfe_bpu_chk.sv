@@ -1,6 +1,10 @@
 module nfe_bpu_chk
   import nfe_pkg::*;
-(
+#(
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned TAGE_TABLES = nfe_pkg::TAGE_TABLES
+    // verilator lint_on VARHIDDEN
+) (
     input logic clk_i,
     input logic rst_i,
     input logic s0_valid,
@@ -16,8 +20,71 @@ module nfe_bpu_chk
     input meta_t s1_meta,
     input logic s1_override,
     input logic redirect_valid,
-    input logic ev_override
+    input logic ev_override,
+    input logic [OFF_W-1:0] redirect_offset,
+    input pred_t repair_pred,
+    input logic s0_lookup,
+    input logic [1:0] s0_bank,
+    input logic train_write,
+    input logic [1:0] train_bank,
+    input logic [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] tage_we,
+    input logic [TAGE_MAX_TABLES-1:0][TAGE_IDX_W-1:0] tage_idx,
+    input logic ind_we,
+    input logic [IND_IDX_W-1:0] ind_idx,
+    input logic hist_differs
 );
+
+  function automatic logic absent_tables_zero(meta_t meta);
+    logic ok;
+    ok = 1'b1;
+    for (int unsigned t = TAGE_TABLES; t < TAGE_MAX_TABLES; t++) begin
+      ok &= meta.tage[t] == '0;
+    end
+    return ok;
+  endfunction
+
+  function automatic logic writes_in_bank(logic [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] we,
+                                          logic [TAGE_MAX_TABLES-1:0][TAGE_IDX_W-1:0] idx,
+                                          logic [1:0] bank);
+    logic ok;
+    ok = 1'b1;
+    for (int unsigned t = 0; t < TAGE_MAX_TABLES; t++) begin
+      if (|we[t]) ok &= idx[t][1:0] == bank;
+    end
+    return ok;
+  endfunction
+
+  // a training write and a lookup never share a bank; the lookup is launched again
+  a_write_lookup_banks :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      s0_lookup && train_write |-> s0_bank != train_bank);
+
+  a_conflict_stalls_s0 :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      s0_valid && train_write && (s0_bank == train_bank) |-> !s0_wr);
+
+  // every write of one training step lies in one bank
+  a_train_single_bank :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      writes_in_bank(tage_we, tage_idx, train_bank)
+      && (!ind_we || (ind_idx[1:0] == train_bank)));
+
+  // a predicted slot before the named offset was not taken, so repair shifts a zero for it
+  a_repair_slots_not_taken :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      redirect_valid && repair_pred.taken |->
+      !(repair_pred.slot[repair_pred.taken_slot].end_off < redirect_offset));
+
+  a_hist_override :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      s1_wr && hist_differs |-> s1_override);
+
+  a_hist_update_shape :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      s1_wr |-> (s1_pred.hist_cnt <= 2) && (!s1_pred.hist_taken || (s1_pred.hist_cnt != 0)));
+
+  a_absent_tables_zero :
+  assert property (@(posedge clk_i) disable iff (rst_i) s1_wr |-> absent_tables_zero(s1_meta));
 
   // ftq handshake
   a_no_write_when_full :
@@ -76,7 +143,9 @@ module nfe_bpu_chk
 
 endmodule
 
-bind nfe_bpu nfe_bpu_chk u_chk (
+bind nfe_bpu nfe_bpu_chk #(
+    .TAGE_TABLES(TAGE_TABLES)
+) u_chk (
     .clk_i(clk_i),
     .rst_i(rst_i),
     .s0_valid(s0_valid_q),
@@ -92,5 +161,16 @@ bind nfe_bpu nfe_bpu_chk u_chk (
     .s1_meta(ftq.s1_meta),
     .s1_override(ftq.s1_override),
     .redirect_valid(redirect.valid),
-    .ev_override(ev_override_o)
+    .ev_override(ev_override_o),
+    .redirect_offset(redirect.offset),
+    .repair_pred(ftq.repair_pred),
+    .s0_lookup(s0_lookup),
+    .s0_bank(s0_bank),
+    .train_write(train_write),
+    .train_bank(train.bim_idx[1:0]),
+    .tage_we(train.tage_we),
+    .tage_idx(train.tage_idx),
+    .ind_we(train.ind_we),
+    .ind_idx(train.ind_idx),
+    .hist_differs(hist_differs)
 );
