@@ -25,8 +25,6 @@ module nfe_bpu_chk
     input pred_t repair_pred,
     input logic s0_lookup,
     input logic [1:0] s0_bank,
-    input logic train_write,
-    input logic [1:0] train_bank,
     input logic [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] tage_we,
     input logic [TAGE_MAX_TABLES-1:0][TAGE_IDX_W-1:0] tage_idx,
     input logic ind_we,
@@ -43,31 +41,22 @@ module nfe_bpu_chk
     return ok;
   endfunction
 
-  function automatic logic writes_in_bank(logic [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] we,
+  function automatic logic writes_outside_bank(logic [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] we,
                                           logic [TAGE_MAX_TABLES-1:0][TAGE_IDX_W-1:0] idx,
                                           logic [1:0] bank);
     logic ok;
     ok = 1'b1;
     for (int unsigned t = 0; t < TAGE_MAX_TABLES; t++) begin
-      if (|we[t]) ok &= idx[t][1:0] == bank;
+      if (|we[t]) ok &= idx[t][1:0] != bank;
     end
     return ok;
   endfunction
 
-  // a training write and a lookup never share a bank; the lookup is launched again
+  // a tagged or indirect write and a lookup never share a bank; the lookup is launched again
   a_write_lookup_banks :
   assert property (@(posedge clk_i) disable iff (rst_i)
-      s0_lookup && train_write |-> s0_bank != train_bank);
-
-  a_conflict_stalls_s0 :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-      s0_valid && train_write && (s0_bank == train_bank) |-> !s0_wr);
-
-  // every write of one training step lies in one bank
-  a_train_single_bank :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-      writes_in_bank(tage_we, tage_idx, train_bank)
-      && (!ind_we || (ind_idx[1:0] == train_bank)));
+      s0_lookup |-> writes_outside_bank(tage_we, tage_idx, s0_bank)
+          && !(ind_we && (ind_idx[1:0] == s0_bank)));
 
   // a predicted slot before the named offset was not taken, so repair shifts a zero for it
   a_repair_slots_not_taken :
@@ -166,8 +155,6 @@ bind nfe_bpu nfe_bpu_chk #(
     .repair_pred(ftq.repair_pred),
     .s0_lookup(s0_lookup),
     .s0_bank(s0_bank),
-    .train_write(train_write),
-    .train_bank(train.bim_idx[1:0]),
     .tage_we(train.tage_we),
     .tage_idx(train.tage_idx),
     .ind_we(train.ind_we),

@@ -114,7 +114,6 @@ module nfe_bpu #(
   vaddr_t repair_addr;
   logic [REPAIR_CNT_W-1:0] repair_hist_cnt;
   logic repair_hist_taken;
-  logic train_write;
 
   // s0 sequential successor and block limit
   assign s0_limit = block_limit(s0_start_q);
@@ -125,9 +124,17 @@ module nfe_bpu #(
 
   // bank replay and stalls
   assign s0_bank = pred_bank(s0_start_q);
-  // every write of one training step lies in the bank of its block
-  assign train_write = train.btb_we || (|train.bim_we) || (|train.tage_we) || train.ind_we;
-  assign bank_conflict = train_write && (train.bim_idx[BANK_W-1:0] == s0_bank);
+  // each array checked apart, although training puts one step's writes in one bank
+  always_comb begin
+    bank_conflict = (train.btb_we && (train.btb_set[BANK_W-1:0] == s0_bank))
+        || ((|train.bim_we) && (train.bim_idx[BANK_W-1:0] == s0_bank))
+        || (train.ind_we && (train.ind_idx[BANK_W-1:0] == s0_bank));
+    for (int t = 0; t < TAGE_MAX_TABLES; t++) begin
+      if ((|train.tage_we[t]) && (train.tage_idx[t][BANK_W-1:0] == s0_bank)) begin
+        bank_conflict = 1'b1;
+      end
+    end
+  end
   assign s0_stall = ftq.full || bank_conflict || redirect.halted;
   assign s0_lookup = s0_valid_q && !bank_conflict;
   assign s0_wr = s0_valid_q && !s0_stall && !s1_override && !redirect.valid;

@@ -8,4 +8,5 @@ rtl/common/nfe_ram_1rw.sv
 dv/checkers/nfe_bpu_chk.sv
 dv/checkers/nfe_ubtb_chk.sv
 dv/checkers/nfe_ras_ind_chk.sv
+dv/checkers/nfe_tage_hist_chk.sv
 dv/tb/bpu/nfe_bpu_tb.sv

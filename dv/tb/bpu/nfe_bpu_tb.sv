@@ -9,6 +9,7 @@ module nfe_bpu_tb;
     vaddr_t s0_start;
     pred_t s0_pred;
     snap_t s0_snap;
+    logic [GHIST_BUF-1:0] s0_ghist;
     ftq_idx_t s0_idx;
     logic s1_wr;
     ftq_idx_t s1_idx;
@@ -53,12 +54,13 @@ module nfe_bpu_tb;
   logic repair_force = 1'b0;
   vaddr_t force_start;
   snap_t force_snap;
+  pred_t force_pred;
 
   assign ftq.s0_idx = wr_ptr;
   assign ftq.full = full_force;
   assign ftq.repair_start = repair_force ? force_start : entry_start[redirect.ftq_idx];
   assign ftq.repair_snap = repair_force ? force_snap : entry_snap[redirect.ftq_idx];
-  assign ftq.repair_pred = entry_pred[redirect.ftq_idx];
+  assign ftq.repair_pred = repair_force ? force_pred : entry_pred[redirect.ftq_idx];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -82,7 +84,8 @@ module nfe_bpu_tb;
   always @(posedge clk) begin
     if (!rst) begin
       trace.push_back('{cycle: cycle, s0_wr: ftq.s0_wr, s0_start: ftq.s0_start,
-                      s0_pred: ftq.s0_pred, s0_snap: ftq.s0_snap, s0_idx: ftq.s0_idx,
+                      s0_pred: ftq.s0_pred, s0_snap: ftq.s0_snap, s0_ghist: ftq.s0_ghist,
+                      s0_idx: ftq.s0_idx,
                       s1_wr: ftq.s1_wr, s1_idx: ftq.s1_idx, s1_pred: ftq.s1_pred,
                       s1_meta: ftq.s1_meta, s1_override: ftq.s1_override});
     end
@@ -114,6 +117,34 @@ module nfe_bpu_tb;
     train.bim_we = '0;
     train.bim_idx = '0;
     train.bim_ctr = '0;
+    train.tage_we = '0;
+    train.tage_idx = '0;
+    train.tage_entry = '0;
+    train.ind_we = 1'b0;
+    train.ind_idx = '0;
+    train.ind_entry = '0;
+  endtask
+
+  function automatic snap_t snap_of(int unsigned ptr, vaddr_t top);
+    snap_t snap;
+    snap = '0;
+    snap.ras_ptr = RAS_PTR_W'(ptr);
+    snap.ras_top = top;
+    return snap;
+  endfunction
+
+  // one tagged-table write for slot 0 of a block, prediction held off by a full FTQ
+  task automatic tage_write(int unsigned table_nr, logic [TAGE_IDX_W-1:0] idx,
+                            logic [TAGE_TAG_W-1:0] tag, int unsigned ctr);
+    full_force = 1'b1;
+    train.tage_we = '0;
+    train.tage_we[table_nr][0] = 1'b1;
+    train.tage_idx[table_nr] = idx;
+    train.tage_entry[table_nr][0] = '{tag: tag, ctr: TAGE_CTR_W'(ctr), u: '0};
+    train.bim_idx = BIM_IDX_W'(idx[1:0]);
+    step();
+    train.tage_we = '0;
+    full_force = 1'b0;
   endtask
 
   task automatic step(int unsigned n = 1);
@@ -242,6 +273,23 @@ module nfe_bpu_tb;
     check(trace[at].s1_override == override, $sformatf("%s: override %0d", what, override));
   endtask
 
+  // redirect that restores a captured snapshot with the given predicted slots
+  task automatic forced_redirect(snap_t snap, pred_t pred, vaddr_t target, br_kind_e kind,
+                                 int unsigned offset, logic taken, logic inclusive);
+    force_start = 41'h7000;
+    force_snap = snap;
+    force_pred = pred;
+    repair_force = 1'b1;
+    redirect.taken = taken;
+    send_redirect(CAUSE_MISPREDICT, target, 6'd40, inclusive, kind, offset, 1'b0);
+    redirect.taken = 1'b0;
+  endtask
+
+  function automatic logic ghist_bit(logic [GHIST_BUF-1:0] ghist, logic [GHIST_PTR_W-1:0] ptr,
+                                     int unsigned age);
+    return ghist[GHIST_PTR_W'(ptr-GHIST_PTR_W'(age))];
+  endfunction
+
   task automatic expect_snap(int at, int unsigned ptr, vaddr_t top, string what);
     check(
         at >= 0 && trace[at].s0_snap.ras_ptr == RAS_PTR_W'(ptr) && trace[at].s0_snap.ras_top == top,
@@ -258,6 +306,14 @@ module nfe_bpu_tb;
     btb_entry_t ret_3000;
     btb_entry_t ft_a000;
     btb_entry_t jump_9040;
+    btb_entry_t cond_b000;
+    btb_entry_t ind_c000;
+    snap_t snap_k;
+    pred_t pred_k;
+    logic [GHIST_BUF-1:0] ghist_k;
+    logic [TAGE_MAX_TABLES-1:0][TAGE_IDX_W-1:0] idx_b000;
+    logic [TAGE_MAX_TABLES-1:0][TAGE_TAG_W-1:0] tag_b000;
+    logic meta_ok;
 
     idle_inputs();
     csr.enable = 1'b0;
@@ -366,6 +422,11 @@ module nfe_bpu_tb;
     expect_snap(first + 2, 0, 41'h0, "ubtb after ret 2008");
     expect_s1(first, 1'b1, 1'b1, 1'b1, 3, 41'h3000, 1'b0, "ubtb call 2000");
     expect_s1(first + 1, 1'b1, 1'b1, 1'b1, 0, 41'h2008, 1'b0, "ubtb ret 3000");
+    check(
+        trace[first+1].s1_pred.hist_cnt == 2'd1 && !trace[first+1].s1_pred.hist_taken
+          && trace[first+1].s0_snap.hist.ptr == trace[first].s0_snap.hist.ptr + 1'b1
+          && !ghist_bit(trace[first+1].s0_ghist, trace[first+1].s0_snap.hist.ptr, 0),
+        "ubtb call 2000: the not-taken cond slot shifts one 0 through the micro-BTB");
 
     // not-taken fall-through point inside the block
     ft_a000 = entry_of(41'ha000, 6, '0, '0);
@@ -381,7 +442,9 @@ module nfe_bpu_tb;
 
     // repair: include call pushes, include ret pops, exclude restores only
     force_start = 41'h4000;
-    force_snap = '{ras_ptr: 5'd7, ras_top: 41'h5550};
+    force_snap = snap_of(7, 41'h5550);
+    force_snap.hist = trace[trace.size()-1].s0_snap.hist;
+    force_pred = '0;
     repair_force = 1'b1;
     mark = trace.size();
     send_redirect(CAUSE_MISPREDICT, 41'h8000, 6'd5, 1'b1, BR_CALL, 2, 1'b0);
@@ -391,7 +454,8 @@ module nfe_bpu_tb;
     expect_snap(at, 8, 41'h4008, "repair call");
 
     force_start = 41'h4400;
-    force_snap = '{ras_ptr: 5'd2, ras_top: 41'h6660};
+    force_snap = snap_of(2, 41'h6660);
+    force_snap.hist = trace[trace.size()-1].s0_snap.hist;
     repair_force = 1'b1;
     mark = trace.size();
     send_redirect(CAUSE_MISPREDICT, 41'h8000, 6'd6, 1'b1, BR_RET, 4, 1'b1);
@@ -400,7 +464,8 @@ module nfe_bpu_tb;
     expect_snap(at, 1, 41'h2008, "repair ret");
 
     force_start = 41'h4800;
-    force_snap = '{ras_ptr: 5'd9, ras_top: 41'h7770};
+    force_snap = snap_of(9, 41'h7770);
+    force_snap.hist = trace[trace.size()-1].s0_snap.hist;
     repair_force = 1'b1;
     mark = trace.size();
     send_redirect(CAUSE_EXCEPTION, 41'h8000, 6'd7, 1'b0, BR_CALL, 0, 1'b0);
@@ -409,7 +474,8 @@ module nfe_bpu_tb;
     expect_snap(at, 9, 41'h7770, "repair exclude");
 
     force_start = 41'h4c00;
-    force_snap = '{ras_ptr: 5'd31, ras_top: 41'h7700};
+    force_snap = snap_of(31, 41'h7700);
+    force_snap.hist = trace[trace.size()-1].s0_snap.hist;
     repair_force = 1'b1;
     mark = trace.size();
     send_redirect(CAUSE_MISPREDICT, 41'h8000, 6'd8, 1'b1, BR_ICALL, 15, 1'b1);
@@ -468,6 +534,109 @@ module nfe_bpu_tb;
     step(3);
     check(find_s0(41'hc000, mark) == mark + 1, "debug halt: next redirect restarts");
 
+    // history repair: two cond slots before the offset, then a taken cond at it
+    step(2);
+    snap_k = trace[trace.size()-1].s0_snap;
+    ghist_k = trace[trace.size()-1].s0_ghist;
+    pred_k = '0;
+    pred_k.slot[0] = slot_of(1'b1, BR_COND, 1, 41'h0);
+    pred_k.slot[1] = slot_of(1'b1, BR_COND, 3, 41'h0);
+    mark = trace.size();
+    forced_redirect(snap_k, pred_k, 41'hd000, BR_COND, 4, 1'b1, 1'b1);
+    step(3);
+    at = find_s0(41'hd000, mark);
+    check(
+        at == mark + 1 && trace[at].s0_snap.hist.ptr == snap_k.hist.ptr + 9'd3
+          && ghist_bit(trace[at].s0_ghist, trace[at].s0_snap.hist.ptr, 0)
+          && !ghist_bit(trace[at].s0_ghist, trace[at].s0_snap.hist.ptr, 1)
+          && !ghist_bit(trace[at].s0_ghist, trace[at].s0_snap.hist.ptr, 2)
+          && ghist_bit(trace[at].s0_ghist, trace[at].s0_snap.hist.ptr, 3)
+             == ghist_bit(ghist_k, snap_k.hist.ptr, 0),
+        "repair: two predicted zeros and the taken cond at the offset");
+
+    mark = trace.size();
+    forced_redirect(snap_k, pred_k, 41'hd000, BR_COND, 2, 1'b1, 1'b0);
+    step(3);
+    at = find_s0(41'hd000, mark);
+    check(
+        at == mark + 1 && trace[at].s0_snap.hist.ptr == snap_k.hist.ptr + 9'd1
+          && !ghist_bit(trace[at].s0_ghist, trace[at].s0_snap.hist.ptr, 0),
+        "repair: an exclusion shifts only the slot before the offset");
+
+    // tagged tables: bimodal without a hit, then the longest hitting table decides
+    cond_b000 = entry_of(41'hb000, 16, slot_of(1'b1, BR_COND, 3, 41'hb100), '0);
+    train_write(41'hb000, 0, cond_b000, 2'b01, 2'd0, 2'd0);
+    for (int t = 0; t < TAGE_MAX_TABLES; t++) begin
+      idx_b000[t] = tage_index(41'hb000, snap_k.hist.fold[t].idx);
+      tag_b000[t] = tage_tag(41'hb000, snap_k.hist.fold[t]);
+    end
+    mark = trace.size();
+    forced_redirect(snap_k, '0, 41'hb000, BR_NONE, 0, 1'b0, 1'b0);
+    step(4);
+    at = find_s0(41'hb000, mark);
+    check(at == mark + 1 && trace[at].s0_snap.hist.ptr == snap_k.hist.ptr
+            && trace[at].s0_snap.hist.fold == snap_k.hist.fold,
+          "tage: an exclusion at offset 0 restores the snapshot history");
+    expect_s1(at, 1'b1, 1'b0, 1'b0, 15, 41'hb020, 1'b1, "tage: bimodal not taken");
+    meta_ok = 1'b1;
+    for (int t = 0; t < TAGE_MAX_TABLES; t++) begin
+      if (t < 6) begin
+        meta_ok &= trace[at+1].s1_meta.tage[t].idx == idx_b000[t]
+            && trace[at+1].s1_meta.tage[t].tag == tag_b000[t]
+            && !trace[at+1].s1_meta.tage[t].slot[0].v;
+      end else begin
+        meta_ok &= trace[at+1].s1_meta.tage[t] == '0;
+      end
+    end
+    check(meta_ok, "tage: metadata holds every index and tag, tables 6 and 7 zero");
+    check(trace[at+1].s1_pred.hist_cnt == 2'd1 && !trace[at+1].s1_pred.hist_taken,
+          "tage: a not-taken cond slot reports one 0");
+
+    tage_write(2, idx_b000[2], tag_b000[2], 7);
+    mark = trace.size();
+    forced_redirect(snap_k, '0, 41'hb000, BR_NONE, 0, 1'b0, 1'b0);
+    step(4);
+    at = find_s0(41'hb000, mark);
+    expect_s1(at, 1'b1, 1'b1, 1'b0, 3, 41'hb100, 1'b1, "tage: table 2 provides taken");
+    check(
+        trace[at+1].s1_meta.tage[2].slot[0] == '{v: 1'b1, tag: tag_b000[2], ctr: 3'd7, u: 2'd0}
+          && trace[at+1].s1_pred.hist_cnt == 2'd1 && trace[at+1].s1_pred.hist_taken,
+        "tage: metadata of the provider and a taken history bit");
+
+    tage_write(4, idx_b000[4], tag_b000[4], 0);
+    mark = trace.size();
+    forced_redirect(snap_k, '0, 41'hb000, BR_NONE, 0, 1'b0, 1'b0);
+    step(4);
+    at = find_s0(41'hb000, mark);
+    expect_s1(at, 1'b1, 1'b0, 1'b0, 15, 41'hb020, 1'b1, "tage: table 4 overrules table 2");
+
+    // indirect table: the slot target until the table hits
+    ind_c000 = entry_of(41'hc000, 16, '0, slot_of(1'b1, BR_IND, 5, 41'hc100));
+    train_write(41'hc000, 0, ind_c000, 2'b00, 2'd0, 2'd0);
+    mark = trace.size();
+    forced_redirect(snap_k, '0, 41'hc000, BR_NONE, 0, 1'b0, 1'b0);
+    step(4);
+    at = find_s0(41'hc000, mark);
+    expect_s1(at, 1'b1, 1'b1, 1'b1, 5, 41'hc100, 1'b1, "indirect: miss uses the slot target");
+    check(
+        trace[at+1].s1_meta.ind.idx == tage_index(41'hc000, snap_k.hist.ind_fold)
+          && trace[at+1].s1_meta.ind.tag == ind_tag(41'hc000) && !trace[at+1].s1_meta.ind.v,
+        "indirect: metadata index and tag");
+
+    full_force = 1'b1;
+    train.ind_we = 1'b1;
+    train.ind_idx = tage_index(41'hc000, snap_k.hist.ind_fold);
+    train.ind_entry = '{tag: ind_tag(41'hc000), target: 41'hc800};
+    train.bim_idx = BIM_IDX_W'(train.ind_idx[1:0]);
+    step();
+    train.ind_we = 1'b0;
+    full_force = 1'b0;
+    mark = trace.size();
+    forced_redirect(snap_k, '0, 41'hc000, BR_NONE, 0, 1'b0, 1'b0);
+    step(4);
+    at = find_s0(41'hc000, mark);
+    expect_s1(at, 1'b1, 1'b1, 1'b1, 5, 41'hc800, 1'b1, "indirect: hit gives the table target");
+
     // reset in mid-traffic clears the valid bits of both BTBs and the stack pointer
     step(3);
     rst = 1'b1;
@@ -481,6 +650,8 @@ module nfe_bpu_tb;
     expect_chain(chain, mark, first, "after reset");
     expect_s1(first + 2, 1'b0, 1'b0, 1'b0, 15, 41'h1060, 1'b0, "after reset 1040 misses");
     expect_snap(first, 0, 41'h0, "after reset");
+    check(trace[first].s0_snap.hist == '0 && trace[first].s0_ghist == '0,
+          "after reset: history, pointer and folds cleared");
 
     $display("%0d errors", errors);
     if (errors != 0) $fatal(1, "nfe_bpu_tb failed");
