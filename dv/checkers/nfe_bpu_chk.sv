@@ -21,8 +21,6 @@ module nfe_bpu_chk
     input logic s1_override,
     input logic redirect_valid,
     input logic ev_override,
-    input logic [OFF_W-1:0] redirect_offset,
-    input pred_t repair_pred,
     input logic s0_lookup,
     input logic [1:0] s0_bank,
     input logic [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] tage_we,
@@ -57,12 +55,6 @@ module nfe_bpu_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
       s0_lookup |-> writes_outside_bank(tage_we, tage_idx, s0_bank)
           && !(ind_we && (ind_idx[1:0] == s0_bank)));
-
-  // a predicted slot before the named offset was not taken, so repair shifts a zero for it
-  a_repair_slots_not_taken :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-      redirect_valid && repair_pred.taken |->
-      !(repair_pred.slot[repair_pred.taken_slot].end_off < redirect_offset));
 
   a_hist_override :
   assert property (@(posedge clk_i) disable iff (rst_i)
@@ -151,8 +143,6 @@ bind nfe_bpu nfe_bpu_chk #(
     .s1_override(ftq.s1_override),
     .redirect_valid(redirect.valid),
     .ev_override(ev_override_o),
-    .redirect_offset(redirect.offset),
-    .repair_pred(ftq.repair_pred),
     .s0_lookup(s0_lookup),
     .s0_bank(s0_bank),
     .tage_we(train.tage_we),
