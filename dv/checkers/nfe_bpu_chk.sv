@@ -40,8 +40,8 @@ module nfe_bpu_chk
   endfunction
 
   function automatic logic writes_outside_bank(logic [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] we,
-                                          logic [TAGE_MAX_TABLES-1:0][TAGE_IDX_W-1:0] idx,
-                                          logic [1:0] bank);
+                                               logic [TAGE_MAX_TABLES-1:0][TAGE_IDX_W-1:0] idx,
+                                               logic [1:0] bank);
     logic ok;
     ok = 1'b1;
     for (int unsigned t = 0; t < TAGE_MAX_TABLES; t++) begin
@@ -52,13 +52,12 @@ module nfe_bpu_chk
 
   // a tagged or indirect write and a lookup never share a bank; the lookup is launched again
   a_write_lookup_banks :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-      s0_lookup |-> writes_outside_bank(tage_we, tage_idx, s0_bank)
-          && !(ind_we && (ind_idx[1:0] == s0_bank)));
+  assert property (@(posedge clk_i) disable iff (rst_i) s0_lookup |-> writes_outside_bank(
+      tage_we, tage_idx, s0_bank
+  ) && !(ind_we && (ind_idx[1:0] == s0_bank)));
 
   a_hist_override :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-      s1_wr && hist_differs |-> s1_override);
+  assert property (@(posedge clk_i) disable iff (rst_i) s1_wr && hist_differs |-> s1_override);
 
   a_hist_update_shape :
   assert property (@(posedge clk_i) disable iff (rst_i)

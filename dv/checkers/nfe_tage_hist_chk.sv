@@ -22,8 +22,8 @@ module nfe_tage_hist_chk
 
   // fold of the newest len bits of the buffer, computed from scratch
   function automatic logic [TAGE_TAG_W-1:0] fold_of(logic [GHIST_BUF-1:0] buffer,
-                                                   logic [GHIST_PTR_W-1:0] ptr,
-                                                   int unsigned len, int unsigned width);
+                                                    logic [GHIST_PTR_W-1:0] ptr, int unsigned len,
+                                                    int unsigned width);
     logic [TAGE_TAG_W-1:0] value;
     value = '0;
     for (int unsigned i = 0; i < len; i++) begin
@@ -75,11 +75,15 @@ module nfe_tage_hist_chk
   // the pointer moves by the shifted bits only
   a_pointer_advance :
   assert property (@(posedge clk_i) disable iff (rst_i)
-      advance && !override && !repair |=> hist.ptr == $past(hist.ptr + GHIST_PTR_W'(advance_cnt)));
+      advance && !override && !repair |=> hist.ptr == $past(
+      hist.ptr + GHIST_PTR_W'(advance_cnt)
+  ));
 
   a_pointer_hold :
   assert property (@(posedge clk_i) disable iff (rst_i)
-      !advance && !override && !repair |=> hist.ptr == $past(hist.ptr));
+      !advance && !override && !repair |=> hist.ptr == $past(
+      hist.ptr
+  ));
 
   a_known_history :
   assert property (@(posedge clk_i) disable iff (rst_i) !$isunknown({ghist, hist}));

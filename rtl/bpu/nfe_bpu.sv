@@ -189,8 +189,8 @@ module nfe_bpu #(
     ftq.s0_pred = '0;
     if (ubtb_hit) begin
       ftq.s0_pred.end_off = ubtb_end_off;
-      ftq.s0_pred.taken   = ubtb_taken;
-      ftq.s0_pred.target  = ubtb_target;
+      ftq.s0_pred.taken = ubtb_taken;
+      ftq.s0_pred.target = ubtb_target;
       ftq.s0_pred.hist_cnt = ubtb_hist_cnt;
       ftq.s0_pred.hist_taken = ubtb_hist_taken;
     end else begin
@@ -209,7 +209,7 @@ module nfe_bpu #(
   end
 
   // history update that s0 predicts, from the same source as the next start
-  assign s0_hist_cnt = ubtb_hit ? ubtb_hist_cnt : '0;
+  assign s0_hist_cnt   = ubtb_hit ? ubtb_hist_cnt : '0;
   assign s0_hist_taken = ubtb_hit && ubtb_hist_taken;
 
   // s0 state

@@ -143,7 +143,8 @@ module nfe_tage
         // an entry never written reads as zeros
         assign entry = rdata[idx_q[TAGE_BANK_W-1:0]];
         assign reads[slot] = read_valid_q[slot] ?
-            '{v: 1'b1, tag: entry.tag, ctr: entry.ctr, u: entry.u} : '0;
+            '{v: 1'b1, tag: entry.tag, ctr: entry.ctr, u: entry.u}
+            : '0;
         assign hit[table_nr][slot] = read_valid_q[slot] && (entry.tag == tag_q);
       end
 

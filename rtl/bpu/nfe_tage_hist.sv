@@ -35,8 +35,8 @@ module nfe_tage_hist
   typedef logic [FOLD_MAX_W-1:0] fold_word_t;
 
   // one folded register after cnt shifts, zeros first and the taken bit last
-  function automatic fold_word_t fold_shift(fold_word_t fold, int unsigned width,
-                                            int unsigned len, logic [HIST_DROP-1:0] drop,
+  function automatic fold_word_t fold_shift(fold_word_t fold, int unsigned width, int unsigned len,
+                                            logic [HIST_DROP-1:0] drop,
                                             logic [REPAIR_CNT_W-1:0] cnt, logic taken);
     fold_word_t mask;
     fold_word_t value;
@@ -63,7 +63,9 @@ module nfe_tage_hist
       next.fold[t].idx = TAGE_FOLD_IDX_W'(fold_shift(
           FOLD_MAX_W'(hist.fold[t].idx),
           TAGE_FOLD_IDX_W,
-          hist_len(TAGE_TABLES, t),
+          hist_len(
+              TAGE_TABLES, t
+          ),
           hist.drop[t],
           cnt,
           taken
@@ -71,7 +73,9 @@ module nfe_tage_hist
       next.fold[t].tag1 = TAGE_TAG_W'(fold_shift(
           FOLD_MAX_W'(hist.fold[t].tag1),
           TAGE_TAG_W,
-          hist_len(TAGE_TABLES, t),
+          hist_len(
+              TAGE_TABLES, t
+          ),
           hist.drop[t],
           cnt,
           taken
@@ -79,20 +83,16 @@ module nfe_tage_hist
       next.fold[t].tag2 = TAGE_TAG2_W'(fold_shift(
           FOLD_MAX_W'(hist.fold[t].tag2),
           TAGE_TAG2_W,
-          hist_len(TAGE_TABLES, t),
+          hist_len(
+              TAGE_TABLES, t
+          ),
           hist.drop[t],
           cnt,
           taken
       ));
     end
-    next.ind_fold = IND_FOLD_W'(fold_shift(
-        FOLD_MAX_W'(hist.ind_fold),
-        IND_FOLD_W,
-        IND_HIST_LEN,
-        hist.drop[TAGE_MAX_TABLES],
-        cnt,
-        taken
-    ));
+    next.ind_fold = IND_FOLD_W'(fold_shift(FOLD_MAX_W'(hist.ind_fold), IND_FOLD_W, IND_HIST_LEN,
+                                           hist.drop[TAGE_MAX_TABLES], cnt, taken));
     return next;
   endfunction
 
@@ -134,10 +134,11 @@ module nfe_tage_hist
   assign ghist_o = ghist_q;
 
   // each source shifted apart, so the late override select only steers the result
-  assign advance_next  = hist_shift(hist_o, REPAIR_CNT_W'(advance_cnt_i), advance_taken_i);
-  assign override_next = hist_shift(override_hist_i, REPAIR_CNT_W'(override_cnt_i),
-                                    override_taken_i);
-  assign repair_next   = hist_shift(repair_hist_i, repair_cnt_i, repair_taken_i);
+  assign advance_next = hist_shift(hist_o, REPAIR_CNT_W'(advance_cnt_i), advance_taken_i);
+  assign override_next = hist_shift(
+      override_hist_i, REPAIR_CNT_W'(override_cnt_i), override_taken_i
+  );
+  assign repair_next = hist_shift(repair_hist_i, repair_cnt_i, repair_taken_i);
 
   always_comb begin
     update       = 1'b1;

@@ -1,10 +1,10 @@
 module nfe_ctrl
   import nfe_pkg::*;
 #(
-    // the build size overrides the package default, and nothing here depends on it
+    // the build sizes override the package defaults, and FTQ_DEPTH is not read here
     // verilator lint_off VARHIDDEN
     // verilator lint_off UNUSEDPARAM
-    parameter int unsigned FTQ_DEPTH = nfe_pkg::FTQ_DEPTH,
+    parameter int unsigned FTQ_DEPTH   = nfe_pkg::FTQ_DEPTH,
     // verilator lint_on UNUSEDPARAM
     parameter int unsigned TAGE_TABLES = nfe_pkg::TAGE_TABLES
     // verilator lint_on VARHIDDEN

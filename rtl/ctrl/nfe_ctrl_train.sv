@@ -288,8 +288,7 @@ module nfe_ctrl_train
       trained = outcome_q.slot[slot].v && (outcome_q.slot[slot].kind == BR_COND)
           && outcome_q.executed[slot];
       direction = outcome_q.direction[slot];
-      mispredicted = direction
-          != (outcome_q.pred_taken && (outcome_q.pred_taken_slot == 1'(slot)));
+      mispredicted = direction != (outcome_q.pred_taken && (outcome_q.pred_taken_slot == 1'(slot)));
 
       // provider, alternate and the tables above the provider
       hit = '0;
@@ -315,7 +314,7 @@ module nfe_ctrl_train
       alt_pred = outcome_q.meta.bim_ctr[slot][1];
       for (int t = 0; t < int'(TAGE_TABLES); t++) begin
         if (provider[t]) begin
-          provider_pred = outcome_q.meta.tage[t].slot[slot].ctr[TAGE_CTR_W-1];
+          provider_pred   = outcome_q.meta.tage[t].slot[slot].ctr[TAGE_CTR_W-1];
           provider_u_zero = outcome_q.meta.tage[t].slot[slot].u == '0;
         end
         if (alternate[t]) begin
@@ -328,25 +327,25 @@ module nfe_ctrl_train
         free[t] = candidate[t] && (!outcome_q.meta.tage[t].slot[slot].v
             || (outcome_q.meta.tage[t].slot[slot].u == '0));
       end
-      any_free = |free;
+      any_free  = |free;
 
-      touched = '0;
+      touched   = '0;
       allocated = 1'b0;
       for (int t = 0; t < int'(TAGE_TABLES); t++) begin
-        tage_read_t read;
+        tage_read_t  read;
         tage_entry_t next;
 
         read = outcome_q.meta.tage[t].slot[slot];
         next = '{tag: read.tag, ctr: read.ctr, u: read.u};
         if (provider[t]) begin
           touched[t] = 1'b1;
-          next.ctr = tage_ctr_step(read.ctr, direction);
+          next.ctr   = tage_ctr_step(read.ctr, direction);
           if (provider_pred != alt_pred) begin
             next.u = ctr_step(read.u, provider_pred == direction);
           end
         end else if (alternate[t]) begin
           touched[t] = provider_u_zero;
-          next.ctr = tage_ctr_step(read.ctr, direction);
+          next.ctr   = tage_ctr_step(read.ctr, direction);
         end else if (mispredicted && candidate[t]) begin
           if (!any_free) begin
             touched[t] = 1'b1;
@@ -363,7 +362,7 @@ module nfe_ctrl_train
         end
 
         tage_next[t][slot] = next;
-        tage_we[t][slot] = trained && touched[t] && ({1'b1, next} != read);
+        tage_we[t][slot]   = trained && touched[t] && ({1'b1, next} != read);
       end
     end
   end

@@ -263,7 +263,7 @@ package nfe_pkg;
   typedef struct packed {
     logic [TAGE_TAG_W-1:0] tag;
     logic [TAGE_CTR_W-1:0] ctr;
-    logic [TAGE_U_W-1:0] u;
+    logic [TAGE_U_W-1:0]   u;
   } tage_entry_t;
 
   typedef struct packed {

@@ -5,6 +5,7 @@ rtl/if/nfe_bpu_ftq_if.sv
 rtl/if/nfe_train_if.sv
 rtl/common/nfe_ram_1rw.sv
 -f rtl/bpu.f
+rtl/ctrl/nfe_ctrl_train.sv
 dv/checkers/nfe_bpu_chk.sv
 dv/checkers/nfe_ubtb_chk.sv
 dv/checkers/nfe_ras_ind_chk.sv

@@ -29,6 +29,9 @@ module nfe_bpu_tb;
   nfe_redirect_if redirect ();
   nfe_bpu_ftq_if ftq ();
   nfe_train_if train ();
+  nfe_train_if train_out ();
+  logic train_take = 1'b0;
+  ftq_entry_t train_entry;
 
   nfe_bpu #(
       .FTQ_DEPTH  (DEPTH),
@@ -41,6 +44,17 @@ module nfe_bpu_tb;
       .ftq(ftq.bpu),
       .train(train.bpu),
       .ev_override_o(ev_override)
+  );
+
+  // commit-time training, checked on its own interface
+  nfe_ctrl_train #(
+      .TAGE_TABLES(6)
+  ) u_train (
+      .clk_i  (clk),
+      .rst_i  (rst),
+      .take_i (train_take),
+      .entry_i(train_entry),
+      .train  (train_out.ctrl)
   );
 
   always #5 clk = ~clk;
@@ -85,9 +99,8 @@ module nfe_bpu_tb;
     if (!rst) begin
       trace.push_back('{cycle: cycle, s0_wr: ftq.s0_wr, s0_start: ftq.s0_start,
                       s0_pred: ftq.s0_pred, s0_snap: ftq.s0_snap, s0_ghist: ftq.s0_ghist,
-                      s0_idx: ftq.s0_idx,
-                      s1_wr: ftq.s1_wr, s1_idx: ftq.s1_idx, s1_pred: ftq.s1_pred,
-                      s1_meta: ftq.s1_meta, s1_override: ftq.s1_override});
+                      s0_idx: ftq.s0_idx, s1_wr: ftq.s1_wr, s1_idx: ftq.s1_idx,
+                      s1_pred: ftq.s1_pred, s1_meta: ftq.s1_meta, s1_override: ftq.s1_override});
     end
     cycle <= cycle + 1;
   end
@@ -290,6 +303,170 @@ module nfe_bpu_tb;
     return ghist[GHIST_PTR_W'(ptr-GHIST_PTR_W'(age))];
   endfunction
 
+  // a block at 5000 whose slot 0 is a cond branch ending at parcel 3, predicted taken,
+  // with every tagged entry invalid
+  function automatic ftq_entry_t cond_block();
+    ftq_entry_t entry;
+    entry = '0;
+    entry.start = 41'h5000;
+    entry.pred.btb_hit = 1'b1;
+    entry.pred.taken = 1'b1;
+    entry.pred.end_off = 4'd3;
+    entry.pred.target = 41'h5400;
+    entry.pred.slot[0] = slot_of(1'b1, BR_COND, 3, 41'h5400);
+    entry.meta.entry = entry_of(41'h5000, 16, entry.pred.slot[0], '0);
+    entry.meta.set_valid = 4'b0001;
+    entry.meta.bim_ctr[0] = 2'd1;
+    for (int t = 0; t < 6; t++) begin
+      entry.meta.tage[t].idx = TAGE_IDX_W'(9'h10 + 9'h20 * t);
+      entry.meta.tage[t].tag = TAGE_TAG_W'(9'h31 + 9'h11 * t);
+    end
+    entry.meta.ind.idx = 9'h0c4;
+    entry.meta.ind.tag = 9'h1a5;
+    return entry;
+  endfunction
+
+  function automatic tage_read_t table_read(ftq_entry_t entry, int unsigned t, logic hit,
+                                            int unsigned ctr, int unsigned u);
+    tage_read_t value;
+    value.v   = 1'b1;
+    value.tag = hit ? entry.meta.tage[t].tag : ~entry.meta.tage[t].tag;
+    value.ctr = TAGE_CTR_W'(ctr);
+    value.u   = TAGE_U_W'(u);
+    return value;
+  endfunction
+
+  function automatic ftq_entry_t named_cond(ftq_entry_t entry, logic taken);
+    entry.res.v = 1'b1;
+    entry.res.offset = 4'd2;
+    entry.res.inclusive = 1'b1;
+    entry.res.kind = BR_COND;
+    entry.res.taken = taken;
+    entry.res.rvc = 1'b0;
+    entry.res.br_target = 41'h5400;
+    entry.pred.end_off = 4'd3;
+    return entry;
+  endfunction
+
+  // one training step, then the writes two cycles later against the expected ones
+  task automatic expect_train(ftq_entry_t entry, logic [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] we,
+                              tage_entry_t [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] data, string what);
+    logic ok;
+    train_entry = entry;
+    train_take  = 1'b1;
+    step();
+    train_take = 1'b0;
+    check(train_out.tage_we == '0, $sformatf("%s: nothing written one cycle after the step", what));
+    step();
+    ok = train_out.tage_we == we;
+    for (int t = 0; t < TAGE_MAX_TABLES; t++) begin
+      for (int slot = 0; slot < BTB_SLOTS; slot++) begin
+        if (we[t][slot]) begin
+          ok &= train_out.tage_entry[t][slot] == data[t][slot]
+              && train_out.tage_idx[t] == entry.meta.tage[t].idx;
+        end
+      end
+    end
+    check(ok, $sformatf("%s: tagged writes %h", what, train_out.tage_we));
+    step();
+    check(train_out.tage_we == '0, $sformatf("%s: one write cycle", what));
+  endtask
+
+  task automatic tage_training();
+    ftq_entry_t entry;
+    logic [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] we;
+    tage_entry_t [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] data;
+
+    // provider right and the alternate wrong: counter and useful count up
+    entry = cond_block();
+    entry.meta.tage[3].slot[0] = table_read(entry, 3, 1'b1, 5, 1);
+    entry.meta.tage[1].slot[0] = table_read(entry, 1, 1'b1, 2, 0);
+    we = '0;
+    data = '0;
+    we[3][0] = 1'b1;
+    data[3][0] = '{tag: entry.meta.tage[3].tag, ctr: 3'd6, u: 2'd2};
+    expect_train(entry, we, data, "train provider right");
+
+    // provider wrong: counter and useful count down, allocation in the free table 5
+    entry.meta.tage[4].slot[0] = table_read(entry, 4, 1'b0, 6, 2);
+    entry = named_cond(entry, 1'b0);
+    we = '0;
+    data = '0;
+    we[3][0] = 1'b1;
+    data[3][0] = '{tag: entry.meta.tage[3].tag, ctr: 3'd4, u: 2'd0};
+    we[5][0] = 1'b1;
+    data[5][0] = '{tag: entry.meta.tage[5].tag, ctr: 3'd3, u: 2'd0};
+    expect_train(entry, we, data, "train allocation above the provider");
+
+    // no free table above the provider: useful counts of both candidates drop
+    entry.meta.tage[5].slot[0] = table_read(entry, 5, 1'b0, 2, 1);
+    we = '0;
+    data = '0;
+    we[3][0] = 1'b1;
+    data[3][0] = '{tag: entry.meta.tage[3].tag, ctr: 3'd4, u: 2'd0};
+    we[4][0] = 1'b1;
+    data[4][0] = '{tag: ~entry.meta.tage[4].tag, ctr: 3'd6, u: 2'd1};
+    we[5][0] = 1'b1;
+    data[5][0] = '{tag: ~entry.meta.tage[5].tag, ctr: 3'd2, u: 2'd0};
+    expect_train(entry, we, data, "train failed allocation decrements");
+
+    // provider with useful 0 also trains the alternate, same predictions leave u alone
+    entry = cond_block();
+    entry.meta.tage[2].slot[0] = table_read(entry, 2, 1'b1, 4, 0);
+    entry.meta.tage[0].slot[0] = table_read(entry, 0, 1'b1, 4, 3);
+    we = '0;
+    data = '0;
+    we[2][0] = 1'b1;
+    data[2][0] = '{tag: entry.meta.tage[2].tag, ctr: 3'd5, u: 2'd0};
+    we[0][0] = 1'b1;
+    data[0][0] = '{tag: entry.meta.tage[0].tag, ctr: 3'd5, u: 2'd3};
+    expect_train(entry, we, data, "train alternate beside a new provider");
+
+    // saturated and right: nothing changes, nothing is written
+    entry = cond_block();
+    entry.meta.tage[1].slot[0] = table_read(entry, 1, 1'b1, 7, 3);
+    entry.meta.bim_ctr[0] = 2'd0;
+    we = '0;
+    data = '0;
+    expect_train(entry, we, data, "train unchanged entry not written");
+
+    // no provider and mispredicted: the lowest free table takes the branch
+    entry = named_cond(cond_block(), 1'b1);
+    entry.pred.taken = 1'b0;
+    entry.meta.tage[0].slot[0] = table_read(entry, 0, 1'b0, 1, 1);
+    we = '0;
+    data = '0;
+    we[1][0] = 1'b1;
+    data[1][0] = '{tag: entry.meta.tage[1].tag, ctr: 3'd4, u: 2'd0};
+    expect_train(entry, we, data, "train allocation without a provider");
+
+    // indirect: a named ind writes tag and target unless the entry already holds them
+    entry = cond_block();
+    entry.res.v = 1'b1;
+    entry.res.offset = 4'd5;
+    entry.res.inclusive = 1'b1;
+    entry.res.kind = BR_IND;
+    entry.res.taken = 1'b1;
+    entry.res.rvc = 1'b1;
+    entry.res.br_target = 41'habc0;
+    train_entry = entry;
+    train_take = 1'b1;
+    step();
+    train_take = 1'b0;
+    step();
+    check(train_out.ind_we && train_out.ind_idx == 9'h0c4 && train_out.ind_entry ==
+          '{tag: 9'h1a5, target: 41'habc0},
+          "train indirect: tag and target written at the recorded index");
+    entry.meta.ind.v = 1'b1;
+    entry.meta.ind.entry = '{tag: 9'h1a5, target: 41'habc0};
+    train_entry = entry;
+    train_take = 1'b1;
+    step();
+    train_take = 1'b0;
+    step();
+    check(!train_out.ind_we, "train indirect: an entry that holds the target is not written");
+  endtask
+
   task automatic expect_snap(int at, int unsigned ptr, vaddr_t top, string what);
     check(
         at >= 0 && trace[at].s0_snap.ras_ptr == RAS_PTR_W'(ptr) && trace[at].s0_snap.ras_top == top,
@@ -425,7 +602,8 @@ module nfe_bpu_tb;
     check(
         trace[first+1].s1_pred.hist_cnt == 2'd1 && !trace[first+1].s1_pred.hist_taken
           && trace[first+1].s0_snap.hist.ptr == trace[first].s0_snap.hist.ptr + 1'b1
-          && !ghist_bit(trace[first+1].s0_ghist, trace[first+1].s0_snap.hist.ptr, 0),
+          && !ghist_bit(
+        trace[first+1].s0_ghist, trace[first+1].s0_snap.hist.ptr, 0),
         "ubtb call 2000: the not-taken cond slot shifts one 0 through the micro-BTB");
 
     // not-taken fall-through point inside the block
@@ -545,23 +723,21 @@ module nfe_bpu_tb;
     forced_redirect(snap_k, pred_k, 41'hd000, BR_COND, 4, 1'b1, 1'b1);
     step(3);
     at = find_s0(41'hd000, mark);
-    check(
-        at == mark + 1 && trace[at].s0_snap.hist.ptr == snap_k.hist.ptr + 9'd3
-          && ghist_bit(trace[at].s0_ghist, trace[at].s0_snap.hist.ptr, 0)
-          && !ghist_bit(trace[at].s0_ghist, trace[at].s0_snap.hist.ptr, 1)
-          && !ghist_bit(trace[at].s0_ghist, trace[at].s0_snap.hist.ptr, 2)
-          && ghist_bit(trace[at].s0_ghist, trace[at].s0_snap.hist.ptr, 3)
-             == ghist_bit(ghist_k, snap_k.hist.ptr, 0),
-        "repair: two predicted zeros and the taken cond at the offset");
+    check(at == mark + 1 && trace[at].s0_snap.hist.ptr == snap_k.hist.ptr + 9'd3 && ghist_bit(
+          trace[at].s0_ghist, trace[at].s0_snap.hist.ptr, 0) && !ghist_bit(
+          trace[at].s0_ghist, trace[at].s0_snap.hist.ptr, 1) && !ghist_bit(
+          trace[at].s0_ghist, trace[at].s0_snap.hist.ptr, 2) && ghist_bit(
+          trace[at].s0_ghist, trace[at].s0_snap.hist.ptr, 3) == ghist_bit(
+          ghist_k, snap_k.hist.ptr, 0),
+          "repair: two predicted zeros and the taken cond at the offset");
 
     mark = trace.size();
     forced_redirect(snap_k, pred_k, 41'hd000, BR_COND, 2, 1'b1, 1'b0);
     step(3);
     at = find_s0(41'hd000, mark);
-    check(
-        at == mark + 1 && trace[at].s0_snap.hist.ptr == snap_k.hist.ptr + 9'd1
-          && !ghist_bit(trace[at].s0_ghist, trace[at].s0_snap.hist.ptr, 0),
-        "repair: an exclusion shifts only the slot before the offset");
+    check(at == mark + 1 && trace[at].s0_snap.hist.ptr == snap_k.hist.ptr + 9'd1 && !ghist_bit(
+          trace[at].s0_ghist, trace[at].s0_snap.hist.ptr, 0),
+          "repair: an exclusion shifts only the slot before the offset");
 
     // tagged tables: bimodal without a hit, then the longest hitting table decides
     cond_b000 = entry_of(41'hb000, 16, slot_of(1'b1, BR_COND, 3, 41'hb100), '0);
@@ -574,9 +750,10 @@ module nfe_bpu_tb;
     forced_redirect(snap_k, '0, 41'hb000, BR_NONE, 0, 1'b0, 1'b0);
     step(4);
     at = find_s0(41'hb000, mark);
-    check(at == mark + 1 && trace[at].s0_snap.hist.ptr == snap_k.hist.ptr
+    check(
+        at == mark + 1 && trace[at].s0_snap.hist.ptr == snap_k.hist.ptr
             && trace[at].s0_snap.hist.fold == snap_k.hist.fold,
-          "tage: an exclusion at offset 0 restores the snapshot history");
+        "tage: an exclusion at offset 0 restores the snapshot history");
     expect_s1(at, 1'b1, 1'b0, 1'b0, 15, 41'hb020, 1'b1, "tage: bimodal not taken");
     meta_ok = 1'b1;
     for (int t = 0; t < TAGE_MAX_TABLES; t++) begin
@@ -598,10 +775,10 @@ module nfe_bpu_tb;
     step(4);
     at = find_s0(41'hb000, mark);
     expect_s1(at, 1'b1, 1'b1, 1'b0, 3, 41'hb100, 1'b1, "tage: table 2 provides taken");
-    check(
-        trace[at+1].s1_meta.tage[2].slot[0] == '{v: 1'b1, tag: tag_b000[2], ctr: 3'd7, u: 2'd0}
+    check(trace[at+1].s1_meta.tage[2].slot[0] ==
+          '{v: 1'b1, tag: tag_b000[2], ctr: 3'd7, u: 2'd0}
           && trace[at+1].s1_pred.hist_cnt == 2'd1 && trace[at+1].s1_pred.hist_taken,
-        "tage: metadata of the provider and a taken history bit");
+          "tage: metadata of the provider and a taken history bit");
 
     tage_write(4, idx_b000[4], tag_b000[4], 0);
     mark = trace.size();
@@ -618,10 +795,9 @@ module nfe_bpu_tb;
     step(4);
     at = find_s0(41'hc000, mark);
     expect_s1(at, 1'b1, 1'b1, 1'b1, 5, 41'hc100, 1'b1, "indirect: miss uses the slot target");
-    check(
-        trace[at+1].s1_meta.ind.idx == tage_index(41'hc000, snap_k.hist.ind_fold)
-          && trace[at+1].s1_meta.ind.tag == ind_tag(41'hc000) && !trace[at+1].s1_meta.ind.v,
-        "indirect: metadata index and tag");
+    check(trace[at+1].s1_meta.ind.idx == tage_index(41'hc000, snap_k.hist.ind_fold
+          ) && trace[at+1].s1_meta.ind.tag == ind_tag(41'hc000) && !trace[at+1].s1_meta.ind.v,
+          "indirect: metadata index and tag");
 
     full_force = 1'b1;
     train.ind_we = 1'b1;
@@ -636,6 +812,8 @@ module nfe_bpu_tb;
     step(4);
     at = find_s0(41'hc000, mark);
     expect_s1(at, 1'b1, 1'b1, 1'b1, 5, 41'hc800, 1'b1, "indirect: hit gives the table target");
+
+    tage_training();
 
     // reset in mid-traffic clears the valid bits of both BTBs and the stack pointer
     step(3);
