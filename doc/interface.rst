@@ -712,8 +712,9 @@ The hits, provider p and alternate a are found again from M: an entry hits
 when M shows it valid with a tag equal to M's tag_t. The provider's prediction
 is taken when its ctr is 4 or more. The alternate's prediction is taken when
 its ctr is 4 or more, or without an alternate when the slot's bimodal counter in
-M is 2 or 3. The slot was mispredicted when d differs from P's direction for it
-(taken exactly when it is P's taken slot and P is taken).
+M is 2 or 3. The slot was mispredicted when d differs from its TAGE direction
+found again from M: the provider's prediction, or without a provider taken when
+the slot's bimodal counter in M is 2 or 3. P's taken bit is not used for this.
 
 1. Provider: ctr moves one step toward d, saturating at 0 and 7. When the
    provider's and the alternate's predictions differ, u moves one step up when

@@ -33,8 +33,6 @@ module nfe_ctrl_train
     logic [BTB_SLOTS-1:0] direction;
     logic at_limit;
     logic page_cross;
-    logic pred_taken;
-    logic pred_taken_slot;
   } outcome_t;
 
   function automatic logic [1:0] ctr_step(logic [1:0] ctr, logic up);
@@ -117,8 +115,6 @@ module nfe_ctrl_train
     outcome.kind = entry_i.res.kind;
     outcome.taken = entry_i.res.taken;
     outcome.br_target = entry_i.res.br_target;
-    outcome.pred_taken = entry_i.pred.taken;
-    outcome.pred_taken_slot = entry_i.pred.taken_slot;
 
     if (!entry_i.res.v) begin
       outcome.last_parcel = {1'b0, entry_i.pred.end_off};
@@ -288,7 +284,6 @@ module nfe_ctrl_train
       trained = outcome_q.slot[slot].v && (outcome_q.slot[slot].kind == BR_COND)
           && outcome_q.executed[slot];
       direction = outcome_q.direction[slot];
-      mispredicted = direction != (outcome_q.pred_taken && (outcome_q.pred_taken_slot == 1'(slot)));
 
       // provider, alternate and the tables above the provider
       hit = '0;
@@ -321,6 +316,10 @@ module nfe_ctrl_train
           alt_pred = outcome_q.meta.tage[t].slot[slot].ctr[TAGE_CTR_W-1];
         end
       end
+
+      // the direction as predicted comes from the metadata, because a redirect rewrites
+      // the taken bit of the FTQ entry
+      mispredicted = direction != ((|provider) ? provider_pred : outcome_q.meta.bim_ctr[slot][1]);
 
       // lowest free table above the provider
       for (int t = 0; t < int'(TAGE_TABLES); t++) begin

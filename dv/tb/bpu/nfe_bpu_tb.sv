@@ -430,9 +430,9 @@ module nfe_bpu_tb;
     data = '0;
     expect_train(entry, we, data, "train unchanged entry not written");
 
-    // no provider and mispredicted: the lowest free table takes the branch
+    // no provider and mispredicted: the lowest free table takes the branch, although the
+    // redirect has set the taken bit of the entry
     entry = named_cond(cond_block(), 1'b1);
-    entry.pred.taken = 1'b0;
     entry.meta.tage[0].slot[0] = table_read(entry, 0, 1'b0, 1, 1);
     we = '0;
     data = '0;
