@@ -32,8 +32,11 @@ from a 6-wide decoder. The micro-op cache is specified but not built yet.
 ## Features
 
 - Two-stage prediction: 32-entry micro-BTB for zero-bubble taken branches,
-  4,096-entry 4-way main BTB with two branch slots per block, bimodal base of
-  8,192 counters, 32-entry return stack with per-block checkpoints.
+  4,096-entry 4-way main BTB with two branch slots per block, TAGE with a
+  bimodal base of 8,192 counters and six 1,024-entry tagged tables (4 to 8)
+  over a 256-bit global history with folded registers, a 512-entry
+  history-indexed indirect target table, and a 32-entry return stack, with
+  the history and stack checkpointed per block.
 - Fetch target queue of 48 entries (16 to 64) in flops with prediction,
   prefetch, fetch, commit and training pointers and repair on every redirect.
 - Commit-time training with a fixed write latency, so a reference model
@@ -116,7 +119,8 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | micro-op cache (`nfe_uoc`) not built | planned; its queue input is tied idle and its rules are fixed in `doc/architecture.rst` and `doc/inclusion.rst` |
 | delivery targets of 5.4 and 3.7 micro-ops per cycle missed (3.79 and 3.52) | they need the micro-op cache; the decoder path delivers at most one block per cycle and six micro-ops |
 | micro-op cache hit rate and its 5-cycle redirect latency not measured | no micro-op cache |
-| TAGE tagged tables, global and folded history, history repair and the indirect table not built | planned; the bimodal base and the return stack are built |
+| the reference model checks BTB, bimodal and return stack only; a run fails its prediction check once a tagged table or the indirect table decides a prediction | the model of the tagged tables, global history and indirect table is not written yet; the stream still matches Spike on every run of `dv/tests/cases/top_runs.txt` with that check taken out |
+| each tagged table is eight arrays (two slot halves by four banks) of 128 entries of 14 bits, below the 4,096-bit macro size, so the tagged tables map to about 86,000 flops at six tables | four index banks (review finding R13) and two slot halves leave arrays too small for the ASAP7 macros; not synthesized |
 | PMP check not built; `pmp_execute_removed` fails | planned; the PMP inputs are unused |
 | I-cache and micro-op cache parity not built; `--parity-flips` exits with status 2 | planned |
 | a loop of more than 32 taken blocks pays one bubble per main-BTB taken block | no successor prediction in the main BTB (review case S4) |
@@ -127,7 +131,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | every fill install blocks all fetch reads in its cycle, not only the way written | simpler arbitration |
 | synthesis, timing and layout not completed | `make synth` was run twice on the full design. The first run stopped because the micro-op queue was inferred as a 17,280-bit memory, which was then moved to flops. The second passed elaboration and memory mapping and was ended after more than an hour in ABC mapping of `nfe_icache`, whose flop tag array is read through wide set multiplexers. There is no cell count or timing figure, and the 400 MHz claim rests on the pipeline structure only |
 | coverage target not built | later |
-| the `UOC_SETS` and `TAGE_TABLES` sweeps change no logic yet | the micro-op cache and the tagged tables that they size are not built |
+| the `UOC_SETS` sweep changes no logic yet | the micro-op cache that it sizes is not built |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
 
 Weaknesses found by the unit designers, the verifiers and the runs, none of
