@@ -58,7 +58,13 @@ module nfe_tage_hist
   function automatic hist_t hist_shift(hist_t hist, logic [REPAIR_CNT_W-1:0] cnt, logic taken);
     hist_t next;
     next = '0;
-    next.ptr = hist.ptr + GHIST_PTR_W'(cnt);
+    // the late count only selects among sums of the early pointer
+    unique case (cnt)
+      2'd0: next.ptr = hist.ptr;
+      2'd1: next.ptr = hist.ptr + GHIST_PTR_W'(1);
+      2'd2: next.ptr = hist.ptr + GHIST_PTR_W'(2);
+      default: next.ptr = hist.ptr + GHIST_PTR_W'(3);
+    endcase
     for (int t = 0; t < int'(TAGE_TABLES); t++) begin
       next.fold[t].idx = TAGE_FOLD_IDX_W'(fold_shift(
           FOLD_MAX_W'(hist.fold[t].idx),
@@ -105,7 +111,12 @@ module nfe_tage_hist
   // verilator lint_off UNUSEDSIGNAL
   hist_t hist_d;
   // verilator lint_on UNUSEDSIGNAL
-  logic [GHIST_PTR_W-1:0] source_ptr;
+  typedef logic [HIST_DROP:1][GHIST_PTR_W-1:0] positions_t;
+
+  positions_t advance_pos;
+  positions_t override_pos;
+  positions_t repair_pos;
+  positions_t source_pos;
   logic [REPAIR_CNT_W-1:0] source_cnt;
   logic source_taken;
   logic update;
@@ -142,17 +153,17 @@ module nfe_tage_hist
 
   always_comb begin
     update       = 1'b1;
-    source_ptr   = repair_hist_i.ptr;
+    source_pos   = repair_pos;
     source_cnt   = repair_cnt_i;
     source_taken = repair_taken_i;
     hist_d       = repair_next;
     if (!repair_i && override_i) begin
-      source_ptr   = override_hist_i.ptr;
+      source_pos   = override_pos;
       source_cnt   = REPAIR_CNT_W'(override_cnt_i);
       source_taken = override_taken_i;
       hist_d       = override_next;
     end else if (!repair_i && advance_i) begin
-      source_ptr   = ptr_q;
+      source_pos   = advance_pos;
       source_cnt   = REPAIR_CNT_W'(advance_cnt_i);
       source_taken = advance_taken_i;
       hist_d       = advance_next;
@@ -161,13 +172,21 @@ module nfe_tage_hist
     end
   end
 
-  // buffer write of the shifted bits past the source pointer
+  // buffer positions past each source pointer, summed before the source is known
+  always_comb begin
+    for (int step = 1; step <= int'(HIST_DROP); step++) begin
+      advance_pos[step]  = ptr_q + GHIST_PTR_W'(step);
+      override_pos[step] = override_hist_i.ptr + GHIST_PTR_W'(step);
+      repair_pos[step]   = repair_hist_i.ptr + GHIST_PTR_W'(step);
+    end
+  end
+
+  // buffer write of the shifted bits
   always_comb begin
     ghist_d = ghist_q;
     for (int step = 1; step <= int'(HIST_DROP); step++) begin
       if (step <= int'(source_cnt)) begin
-        ghist_d[GHIST_PTR_W'(source_ptr+GHIST_PTR_W'(step))] =
-            (step == int'(source_cnt)) && source_taken;
+        ghist_d[source_pos[step]] = (step == int'(source_cnt)) && source_taken;
       end
     end
   end
