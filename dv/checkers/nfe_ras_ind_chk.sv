@@ -6,7 +6,12 @@ module nfe_ras_ind_chk
     input logic push,
     input logic pop,
     input logic repair,
-    input logic [RAS_PTR_W-1:0] ptr
+    input logic [RAS_PTR_W-1:0] ptr,
+    input logic lookup,
+    input logic [IND_IDX_W-1:0] lookup_idx,
+    input logic ind_we,
+    input logic [IND_IDX_W-1:0] ind_idx,
+    input logic ind_hit
 );
 
   a_push_or_pop :
@@ -31,6 +36,14 @@ module nfe_ras_ind_chk
       ptr
   ) + 1'b1);
 
+  // a training write never meets a lookup of its bank, which nfe_bpu replays instead
+  a_ind_write_bank :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      ind_we && lookup |-> ind_idx[1:0] != lookup_idx[1:0]);
+
+  a_ind_hit_known :
+  assert property (@(posedge clk_i) disable iff (rst_i) !$isunknown(ind_hit));
+
 endmodule
 
 bind nfe_ras_ind nfe_ras_ind_chk u_chk (
@@ -39,5 +52,10 @@ bind nfe_ras_ind nfe_ras_ind_chk u_chk (
     .push(push_i),
     .pop(pop_i),
     .repair(repair_i),
-    .ptr(ptr_q)
+    .ptr(ptr_q),
+    .lookup(lookup_i),
+    .lookup_idx(ind_idx),
+    .ind_we(ind_we_i),
+    .ind_idx(ind_idx_i),
+    .ind_hit(ind_hit_o)
 );
