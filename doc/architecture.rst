@@ -288,7 +288,15 @@ array               split                  macro
 BTB                 4 ways x 4 banks       256 x 128
 I-cache data        8 ways x 2 halves      64 x 256
 bimodal             2 slots x 4 banks      flops (1,024 x 2 each)
+tagged TAGE tables  tables x 2 slots x     flops (128 x 14 each)
+                    4 banks
+indirect table      4 banks                128 x 64
+global history      none                   flops (512)
 =================== ====================== ==========================
+
+Each tagged array is 1,792 bits, below the macro size, so the tagged tables
+are flops (about 86,000 bits at six tables). Their valid bits and those of the
+indirect table are separate flops that reset clears.
 
 ===================================================== ===============================================
 path                                                  cycles after the registered redirect (cycle 0)
