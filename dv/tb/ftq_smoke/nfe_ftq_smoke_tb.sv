@@ -179,7 +179,7 @@ module nfe_ftq_smoke_tb;
     u_bpu_ftq_if.s0_wr = 1'b1;
     u_bpu_ftq_if.s0_start = start;
     u_bpu_ftq_if.s0_pred = '0;
-    u_bpu_ftq_if.s0_snap = '{ras_ptr: 5'(idx), ras_top: start};
+    u_bpu_ftq_if.s0_snap = '{hist: '0, ras_ptr: 5'(idx), ras_top: start};
     u_ftq_fetch_if.f_take = 1'b1;
     #1;
     check(u_ftq_fetch_if.f_valid && u_ftq_fetch_if.f_idx == idx && u_ftq_fetch_if.f_start == start,
@@ -447,9 +447,18 @@ module nfe_ftq_smoke_tb;
         taken_slot: 1'b0,
         target: 41'h3000,
         btb_hit: 1'b1,
-        slot: entry.slot
+        slot: entry.slot,
+        hist_cnt: '0,
+        hist_taken: 1'b0
     };
-    meta = '{hit_way: 2'd2, set_valid: 4'b0100, entry: entry, bim_ctr: '{2'd0, 2'd2}};
+    meta = '{
+        hit_way: 2'd2,
+        set_valid: 4'b0100,
+        entry: entry,
+        bim_ctr: '{2'd0, 2'd2},
+        tage: '0,
+        ind: '0
+    };
     train_case("taken cond", start, pred, meta, 1'b0, CAUSE_MISPREDICT, '0, BR_NONE, 1'b0, 1'b0, '0,
                1'b0, 2'd0, '0, 2'b01, '{2'd0, 2'd3});
 
@@ -461,9 +470,11 @@ module nfe_ftq_smoke_tb;
         taken_slot: 1'b0,
         target: 41'h4_0120,
         btb_hit: 1'b0,
-        slot: '0
+        slot: '0,
+        hist_cnt: '0,
+        hist_taken: 1'b0
     };
-    meta = '{hit_way: 2'd0, set_valid: 4'b0011, entry: '0, bim_ctr: '0};
+    meta = '{hit_way: 2'd0, set_valid: 4'b0011, entry: '0, bim_ctr: '0, tage: '0, ind: '0};
     expect_entry = '{tag: btb_tag(start), ft: 5'd16, slot: '{'0, slot_of(BR_COND, 6, 41'h5000)}};
     train_case("miss insert cond", start, pred, meta, 1'b1, CAUSE_MISPREDICT, 4'd5, BR_COND, 1'b1,
                1'b0, 41'h5000, 1'b1, 2'd2, expect_entry, 2'b01, '{2'd0, 2'd2});
@@ -481,9 +492,18 @@ module nfe_ftq_smoke_tb;
         taken_slot: 1'b1,
         target: 41'h7000,
         btb_hit: 1'b1,
-        slot: entry.slot
+        slot: entry.slot,
+        hist_cnt: '0,
+        hist_taken: 1'b0
     };
-    meta = '{hit_way: 2'd1, set_valid: 4'b1111, entry: entry, bim_ctr: '{2'd3, 2'd1}};
+    meta = '{
+        hit_way: 2'd1,
+        set_valid: 4'b1111,
+        entry: entry,
+        bim_ctr: '{2'd3, 2'd1},
+        tage: '0,
+        ind: '0
+    };
     expect_entry = '{
         tag: btb_tag(start),
         ft: 5'd16,
@@ -501,9 +521,18 @@ module nfe_ftq_smoke_tb;
         taken_slot: 1'b0,
         target: 41'h9000,
         btb_hit: 1'b1,
-        slot: entry.slot
+        slot: entry.slot,
+        hist_cnt: '0,
+        hist_taken: 1'b0
     };
-    meta = '{hit_way: 2'd0, set_valid: 4'b0001, entry: entry, bim_ctr: '{2'd0, 2'd2}};
+    meta = '{
+        hit_way: 2'd0,
+        set_valid: 4'b0001,
+        entry: entry,
+        bim_ctr: '{2'd0, 2'd2},
+        tage: '0,
+        ind: '0
+    };
     train_case("exception at 0", start, pred, meta, 1'b1, CAUSE_EXCEPTION, 4'd0, BR_NONE, 1'b0,
                1'b0, '0, 1'b0, 2'd0, '0, 2'b00, '0);
     repeat (4) step();
@@ -518,9 +547,18 @@ module nfe_ftq_smoke_tb;
         taken_slot: 1'b0,
         target: 41'ha_0420,
         btb_hit: 1'b1,
-        slot: entry.slot
+        slot: entry.slot,
+        hist_cnt: '0,
+        hist_taken: 1'b0
     };
-    meta = '{hit_way: 2'd3, set_valid: 4'b1000, entry: entry, bim_ctr: '{2'd0, 2'd1}};
+    meta = '{
+        hit_way: 2'd3,
+        set_valid: 4'b1000,
+        entry: entry,
+        bim_ctr: '{2'd0, 2'd1},
+        tage: '0,
+        ind: '0
+    };
     expect_entry = entry;
     expect_entry.ft = 5'd15;
     train_case("block limit", start, pred, meta, 1'b1, CAUSE_MISPREDICT, 4'd15, BR_JUMP, 1'b1, 1'b0,
@@ -535,9 +573,11 @@ module nfe_ftq_smoke_tb;
         taken_slot: 1'b1,
         target: 41'he000,
         btb_hit: 1'b1,
-        slot: entry.slot
+        slot: entry.slot,
+        hist_cnt: '0,
+        hist_taken: 1'b0
     };
-    meta = '{hit_way: 2'd0, set_valid: 4'b0001, entry: entry, bim_ctr: '0};
+    meta = '{hit_way: 2'd0, set_valid: 4'b0001, entry: entry, bim_ctr: '0, tage: '0, ind: '0};
     expect_entry = entry;
     expect_entry.slot[1] = '0;
     train_case("kind none clears", start, pred, meta, 1'b1, CAUSE_MISPREDICT, 4'd6, BR_NONE, 1'b0,
