@@ -63,6 +63,11 @@ module nfe_bpu #(
   logic ubtb_taken;
   vaddr_t ubtb_target;
 
+  logic succ_hit;
+  pred_t succ_pred;
+  logic s0_succ_used;
+  vaddr_t s0_next;
+
   // s1 signals
   logic s1_live;
   logic btb_hit;
@@ -130,18 +135,39 @@ module nfe_bpu #(
       .wr_target_i(final_next)
   );
 
-  // s0 prediction to the ftq
+  // successor table beside the main btb
+  nfe_succ u_succ (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .lookup_i(s0_lookup),
+      .s0_start_i(s0_start_q),
+      .s0_wr_i(s0_wr),
+      .s1_valid_i(s1_valid_q),
+      .s1_start_i(s1_q.start),
+      .flush_i(redirect.valid),
+      .hit_o(succ_hit),
+      .pred_o(succ_pred),
+      .override_i(s1_override),
+      .override_pred_i(ftq.s1_pred)
+  );
+
+  // s0 prediction to the ftq: micro-btb, then successor hint, then sequential
   always_comb begin
     ftq.s0_pred = '0;
     if (ubtb_hit) begin
       ftq.s0_pred.end_off = ubtb_end_off;
       ftq.s0_pred.taken   = ubtb_taken;
       ftq.s0_pred.target  = ubtb_target;
+    end else if (succ_hit) begin
+      ftq.s0_pred = succ_pred;
     end else begin
       ftq.s0_pred.end_off = OFF_W'(s0_limit - 1'b1);
       ftq.s0_pred.target  = s0_seq_next;
     end
   end
+
+  assign s0_next = ftq.s0_pred.target;
+  assign s0_succ_used = s0_wr && !ubtb_hit && succ_hit;
 
   assign ftq.s0_wr = s0_wr;
   assign ftq.s0_start = s0_start_q;
@@ -162,7 +188,7 @@ module nfe_bpu #(
       s0_start_q <= final_next;
     end else if (s0_valid_q) begin
       if (!s0_stall) begin
-        s0_start_q <= ubtb_hit ? ubtb_target : s0_seq_next;
+        s0_start_q <= s0_next;
       end
     end else if (!started_q && csr.enable) begin
       started_q  <= 1'b1;

@@ -25,6 +25,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nfe_fetch_block_if.sv" -match "*line_
 // observation points read only by the prediction monitor and checkers
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nfe_bpu_ftq_if.sv" -match "*s1_override*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nfe_ftq_ctrl_if.sv" -match "*empty*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bpu/nfe_bpu.sv" -match "*s0_succ_used*"
 
 // history repair reads the repaired block's slots once the tagged tables exist
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nfe_bpu_ftq_if.sv" -match "*repair_pred*"
