@@ -127,3 +127,23 @@ tb-directed: $(foreach bench,$(TB_DIRECTED),$(TB_BUILD)/directed/$(bench).built)
 	  $(TB_BUILD)/directed/$$bench/V$$bench > $(TB_BUILD)/directed/$$bench/run.log 2>&1; \
 	  grep -q "^PASS $$bench" $(TB_BUILD)/directed/$$bench/run.log || { status=1; echo "tb-directed: FAIL $$bench"; }; \
 	done; [ $$status -eq 0 ] && echo "tb-directed: PASS"
+
+# successor table against a reference of its writes
+TB_SUCC_SEEDS ?= 1 2 3
+TB_SUCC_CYCLES ?= 20000
+
+$(TB_BUILD)/succ/obj/tb_succ: dv/tb/succ/tb_succ.sv dv/checkers/nfe_succ_chk.sv rtl/bpu/nfe_succ.sv \
+  rtl/common/nfe_ram_1rw.sv rtl/pkg/nfe_pkg.sv dv/tb/tb.mk
+	@mkdir -p $(@D)
+	@$(TB_VERILATOR) --binary $(TB_VFLAGS) $(TB_QUICK_CXX) --top-module tb_succ -Mdir $(@D) -o tb_succ \
+	  rtl/pkg/nfe_pkg.sv rtl/common/nfe_ram_1rw.sv rtl/bpu/nfe_succ.sv dv/checkers/nfe_succ_chk.sv \
+	  dv/tb/succ/tb_succ.sv > $(@D)/build.log 2>&1 \
+	  || { echo "tb-succ: FAIL, does not build (see $(@D)/build.log)"; exit 1; }
+
+.PHONY: tb-succ
+tb-succ: $(TB_BUILD)/succ/obj/tb_succ
+	@rm -f $(TB_BUILD)/succ/run_*.log
+	@for seed in $(TB_SUCC_SEEDS); do \
+	  $< +seed=$$seed +cycles=$(TB_SUCC_CYCLES) > $(TB_BUILD)/succ/run_seed$$seed.log 2>&1; \
+	done
+	@$(call tb_summary,$(TB_BUILD)/succ/run_*.log,tb-succ)
