@@ -43,7 +43,8 @@ Build status
 ================== ==============================================================
 unit               status
 ================== ==============================================================
-nfe_bpu            s0 and s1 pipeline, micro-BTB, main BTB, bimodal base, return stack
+nfe_bpu            s0 and s1 pipeline, micro-BTB, successor table, main BTB, bimodal base,
+                   return stack
 nfe_tage           bimodal base built, tagged tables and folded history not built
 nfe_ras_ind        return stack built, indirect table not built
 nfe_ftq            built
@@ -85,7 +86,7 @@ Prediction takes two stages.
 stage       work
 =========== =================================================================================
 s0          micro-BTB lookup of the registered block start, next start in the same cycle;
-            FTQ write; BTB and bimodal index computed and their arrays read
+            FTQ write; BTB, successor-table and bimodal index computed and their arrays read
 s1          BTB tag compare, slot and counter select, return stack, final prediction;
             FTQ rewrite; override of s0 when the final next start differs
 =========== =================================================================================
@@ -113,6 +114,78 @@ registered start. The micro-BTB loop has one, the sequential next start of s0,
 which runs beside the tag match. The override also gates the s0 write, so its
 path continues through the FTQ bypass to the enables of the I-cache data
 macros. That path has not been timed.
+
+Successor prediction
+~~~~~~~~~~~~~~~~~~~~
+
+A loop of more than 32 taken blocks misses in the micro-BTB on every block, so
+without further help each taken block would wait for the s1 override and cost
+one bubble (review case S4). ``nfe_succ`` sits beside the main BTB in
+``nfe_bpu`` and holds, for a block A, the s0 prediction of the block B that
+followed it. It has 2,048 entries in four ways, so 512 sets, banked by
+block-start bits 6 to 5 like the BTB.
+
+=============== ====== =================================================================
+field           bits   contents
+=============== ====== =================================================================
+tag             16     A[25:14] and A[4:1]
+successor       41     start of B
+end             4      end parcel of B
+taken           1      B ends in a taken branch
+next            41     start of the block after B
+=============== ====== =================================================================
+
+The set of A is A[13:5] XOR (A[4:1] shifted left by 5). The three prediction
+fields are the ones the micro-BTB keeps from a ``pred_t``. Valid bits are
+in flops and cleared by reset. The entries are in one-port arrays behind
+``nfe_ram_1rw``, one per way and bank (128 rows each).
+
+The table is read with A's BTB lookup in s0, so its data arrives while A is
+in s1. In that cycle B sits in s0. When the micro-BTB misses on B, a way whose
+tag matches A and whose successor equals B gives B's end, taken bit and next
+start, and s0 writes B with them and moves on to B's next start. The lowest
+matching way wins. The micro-BTB keeps priority, and without either hit s0
+falls back to the sequential block as before.
+
+The entry of the block in s1 is also registered (tag matched against A only)
+and held until A's successor leaves s0, so it still serves when s0 stalls
+behind A and in the cycle after an override. When s1 overrides A, s0 holds
+A's final next start in the following cycle, and if that equals the held
+entry's successor, s0 takes the next start from the held entry. An override
+or a redirect therefore costs one bubble, and the chain restarts at once
+instead of costing a bubble per block until the micro-BTB hits again. A
+redirect clears the held entry.
+
+Writes come from s1. When s1 overrides block B and the block in s1 before it
+(A) was its predecessor on the predicted path, A's entry is written with B's
+start and B's final prediction. The way is the one that hit on A's lookup,
+else the lowest way that was invalid at that lookup, else A[15:14]. The first
+block after a redirect has no predecessor and writes nothing. A write first
+enters a four-entry write buffer and drains into its array when no lookup
+reads that bank in the cycle. A lookup also reads the buffer, and a buffered
+write to the same set and way takes the place of the array data, so a write is
+seen from the cycle after it was made (review case R17). A new write to a set
+and way that is already buffered replaces the buffered one. When the buffer is
+full, its oldest write takes its bank even against a lookup, and that lookup
+sees no successor entry. The lookup is not launched again, because the main
+BTB and the bimodal base read normally, and the lost hint costs at most one
+bubble.
+
+The table only steers s0. Every block is still checked by s1, and s1 overrides
+whenever the final prediction differs, so the table never changes a final
+prediction and the reference model does not model it. With 2,048 entries a
+loop of 576 blocks of four instructions, the most the micro-op cache can hold,
+leaves few blocks in over-full sets (review case R18).
+
+The hint path starts at the array output or at the held register and runs
+through the tag and successor compares, the way select and the s0 next-start
+select into ``s0_start_q``. It is shorter than the s1 override, which has the
+same start and adds slot and counter select and a 41-bit compare before the
+same select. The hint never feeds an array address in its own cycle. It also
+sets the end of B in the s0 FTQ write, which the prefetcher can read through
+the FTQ bypass, and it reaches that point before the override does through the
+bypass select. Writes go through the buffer, so the override feeds only flop
+inputs there.
 
 Fetch target queue
 ------------------
@@ -263,6 +336,7 @@ so arrays are split by the fields that are written separately.
 array               split                  macro
 =================== ====================== ==========================
 BTB                 4 ways x 4 banks       256 x 128
+successor table     4 ways x 4 banks       2 x 128 x 64
 I-cache data        8 ways x 2 halves      64 x 256
 bimodal             2 slots x 4 banks      flops (1,024 x 2 each)
 =================== ====================== ==========================

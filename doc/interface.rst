@@ -586,10 +586,18 @@ signal                         meaning in the cycle it is high
 ``u_ftq_ctrl_if.tr_take``      training step of ``tr_idx`` with the entry ``tr_entry``
 ``u_train_if.btb_we``          BTB write of ``btb_entry`` to ``btb_set``, ``btb_way``
 ``u_train_if.bim_we``          counter writes of ``bim_ctr`` at ``bim_idx``
+``u_bpu.s0_succ_used``         the block written in s0 took its prediction from the successor
+                               table (a hint outside the bit-exact definition)
 ============================== =================================================================
 
 ``s0_snap`` is the return-stack pointer and top before the written block, so
 the first block written after a redirect shows the repaired stack.
+
+``u_bpu.s0_succ_used`` is a signal of ``nfe_bpu`` rather than of an interface
+instance. Like the micro-BTB, the successor table only decides which block s0
+writes next and never a final prediction, so a model reproduces every final
+prediction without it. The count of cycles in which it is high is a
+performance figure only.
 
 Where requests meet
 -------------------
