@@ -112,6 +112,7 @@ module nfe_succ
   logic [WBUF_DEPTH-1:0] shifted_valid;
   write_t [WBUF_DEPTH-1:0] shifted;
   logic [WBUF_DEPTH-1:0] merge;
+  logic [WBUF_DEPTH-1:0] free_slot;
   logic [WBUF_DEPTH-1:0] wbuf_valid_d;
   write_t [WBUF_DEPTH-1:0] wbuf_d;
 
@@ -293,7 +294,7 @@ module nfe_succ
   logic unused_pred;
   assign unused_pred = ^{override_pred_i.taken_slot, override_pred_i.btb_hit, override_pred_i.slot};
 
-  // write buffer: drain the oldest, then merge a push into a write of the same set and way or append it
+  // write buffer: drain the oldest, then merge the new write or append it
   always_comb begin
     shifted_valid = wbuf_valid_q;
     shifted = wbuf_q;
@@ -307,22 +308,16 @@ module nfe_succ
           && (shifted[slot].way == push_write.way);
     end
 
+    // slots stay packed from 0, so the lowest free slot is the first clear bit
+    free_slot = ~shifted_valid & (shifted_valid + 1'b1);
+
     wbuf_valid_d = shifted_valid;
     wbuf_d = shifted;
     if (push) begin
-      if (|merge) begin
-        for (int slot = 0; slot < WBUF_DEPTH; slot++) begin
-          if (merge[slot]) begin
-            wbuf_d[slot] = push_write;
-          end
-        end
-      end else begin
-        for (int slot = WBUF_DEPTH - 1; slot >= 0; slot--) begin
-          if (!shifted_valid[slot]) begin
-            wbuf_valid_d = shifted_valid | (WBUF_DEPTH'(1) << slot);
-            wbuf_d = shifted;
-            wbuf_d[slot] = push_write;
-          end
+      for (int slot = 0; slot < WBUF_DEPTH; slot++) begin
+        if (merge[slot] || (!(|merge) && free_slot[slot])) begin
+          wbuf_valid_d[slot] = 1'b1;
+          wbuf_d[slot] = push_write;
         end
       end
     end
