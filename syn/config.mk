@@ -15,9 +15,11 @@ export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
-  $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+  $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
-  $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
 
 export CORNER = WC
 export CORNERS = WC BC
