@@ -173,9 +173,10 @@ bubble.
 
 The table only steers s0. Every block is still checked by s1, and s1 overrides
 whenever the final prediction differs, so the table never changes a final
-prediction and the reference model does not model it. With 2,048 entries a
-loop of 576 blocks of four instructions, the most the micro-op cache can hold,
-leaves few blocks in over-full sets (review case R18).
+prediction and the reference model does not model it. In the top-level run of
+``succ_chain_576``, a loop of 576 blocks of four instructions (the most the
+micro-op cache can hold), s1 overrides 2 blocks after the first pass of 20
+(review case R18).
 
 The hint path starts at the array output or at the held register and runs
 through the tag and successor compares, the way select and the s0 next-start
@@ -185,7 +186,7 @@ same select. The hint never feeds an array address in its own cycle. It also
 sets the end of B in the s0 FTQ write, which the prefetcher can read through
 the FTQ bypass, and it reaches that point before the override does through the
 bypass select. Writes go through the buffer, so the override feeds only flop
-inputs there.
+inputs there. The hint path has not been timed in synthesis.
 
 Fetch target queue
 ------------------
