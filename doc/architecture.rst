@@ -175,8 +175,8 @@ The table only steers s0. Every block is still checked by s1, and s1 overrides
 whenever the final prediction differs, so the table never changes a final
 prediction and the reference model does not model it. In the top-level run of
 ``succ_chain_576``, a loop of 576 blocks of four instructions (the most the
-micro-op cache can hold), s1 overrides 2 blocks after the first pass of 20
-(review case R18).
+micro-op cache can hold), s1 overrides 578 taken blocks over 20 passes and the
+same number over 5, so none once the table has filled (review case R18).
 
 The hint path starts at the array output or at the held register and runs
 through the tag and successor compares, the way select and the s0 next-start
