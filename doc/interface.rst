@@ -762,6 +762,8 @@ signal                         meaning in the cycle it is high
                                ``tage_idx[t]``, valid bit set
 ``u_train_if.ind_we``          write of ``ind_entry`` to the indirect table at ``ind_idx``,
                                valid bit set
+``u_bpu.s0_succ_used``         the block written in s0 took its prediction from the successor
+                               table (a hint outside the bit-exact definition)
 ============================== =================================================================
 
 ``s0_snap`` is the snapshot of the written block, so the first block written
@@ -791,6 +793,12 @@ field                                           meaning
 ``tage_entry[t][s]``                            ``tag``, ``ctr``, ``u`` written
 ``ind_entry``                                   ``tag``, ``target`` written
 =============================================== =================================================
+
+``u_bpu.s0_succ_used`` is a signal of ``nfe_bpu`` rather than of an interface
+instance. Like the micro-BTB, the successor table only decides which block s0
+writes next and never a final prediction, so a model reproduces every final
+prediction without it. The count of cycles in which it is high is a
+performance figure only.
 
 Where requests meet
 -------------------
