@@ -157,17 +157,24 @@ successor       41     start of B
 end             4      end parcel of B
 taken           1      B ends in a taken branch
 next            41     start of the block after B
+history count   2      conditional slots of B that shift the global history
+history taken   1      direction of the last shifted bit
 =============== ====== =================================================================
 
-The set of A is A[13:5] XOR (A[4:1] shifted left by 5). The three prediction
-fields are the ones the micro-BTB keeps from a ``pred_t``. Valid bits are
+The set of A is A[13:5] XOR (A[4:1] shifted left by 5). The five prediction
+fields are the ones the micro-BTB keeps from a ``pred_t``, so an entry is 106
+bits wide. Valid bits are
 in flops and cleared by reset. The entries are in one-port arrays behind
 ``nfe_ram_1rw``, one per way and bank (128 rows each).
 
 The table is read with A's BTB lookup in s0, so its data arrives while A is
 in s1. In that cycle B sits in s0. When the micro-BTB misses on B, a way whose
 tag matches A and whose successor equals B gives B's end, taken bit and next
-start, and s0 writes B with them and moves on to B's next start. The lowest
+start and history update, and s0 writes B with them, advances the global
+history by that update and moves on to B's next start. Because s1 also
+overrides a block whose history update differs from the one s0 used, an entry
+without the update would save nothing for any block that holds a conditional
+branch. The lowest
 matching way wins. The micro-BTB keeps priority, and without either hit s0
 falls back to the sequential block as before.
 

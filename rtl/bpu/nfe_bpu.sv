@@ -235,8 +235,8 @@ module nfe_bpu #(
   end
 
   // history update that s0 predicts, from the same source as the next start
-  assign s0_hist_cnt   = ubtb_hit ? ubtb_hist_cnt : '0;
-  assign s0_hist_taken = ubtb_hit && ubtb_hist_taken;
+  assign s0_hist_cnt   = ftq.s0_pred.hist_cnt;
+  assign s0_hist_taken = ftq.s0_pred.hist_taken;
 
   // s0 state
   always_ff @(posedge clk_i) begin

@@ -39,6 +39,8 @@ module nfe_succ
     logic [OFF_W-1:0] end_off;
     logic taken;
     vaddr_t target;
+    logic [HIST_CNT_W-1:0] hist_cnt;
+    logic hist_taken;
   } hint_t;
 
   typedef struct packed {
@@ -226,6 +228,8 @@ module nfe_succ
     pred_o.end_off = hint.end_off;
     pred_o.taken = hint.taken;
     pred_o.target = hint.target;
+    pred_o.hist_cnt = hint.hist_cnt;
+    pred_o.hist_taken = hint.hist_taken;
   end
 
   // the entry stays until the successor of its block leaves s0
@@ -288,17 +292,13 @@ module nfe_succ
     push_write.entry.hint.end_off = override_pred_i.end_off;
     push_write.entry.hint.taken = override_pred_i.taken;
     push_write.entry.hint.target = override_pred_i.target;
+    push_write.entry.hint.hist_cnt = override_pred_i.hist_cnt;
+    push_write.entry.hint.hist_taken = override_pred_i.hist_taken;
   end
 
   // slots and hit flag of the final prediction are not kept
   logic unused_pred;
-  assign unused_pred = ^{
-      override_pred_i.taken_slot,
-      override_pred_i.btb_hit,
-      override_pred_i.slot,
-      override_pred_i.hist_cnt,
-      override_pred_i.hist_taken
-  };
+  assign unused_pred = ^{override_pred_i.taken_slot, override_pred_i.btb_hit, override_pred_i.slot};
 
   // write buffer: drain the oldest, then merge the new write or append it
   always_comb begin

@@ -12,6 +12,8 @@ module tb_succ;
     logic [OFF_W-1:0] end_off;
     logic taken;
     vaddr_t target;
+    logic [HIST_CNT_W-1:0] hist_cnt;
+    logic hist_taken;
   } ref_entry_t;
 
   typedef enum int {
@@ -71,6 +73,8 @@ module tb_succ;
   int unsigned next_of[POOL];
   logic [OFF_W-1:0] end_of[POOL];
   logic taken_of[POOL];
+  logic [HIST_CNT_W-1:0] hist_cnt_of[POOL];
+  logic hist_taken_of[POOL];
 
   // reference table keyed by pool index, in the order writes were made
   ref_entry_t table_ref[POOL];
@@ -122,7 +126,14 @@ module tb_succ;
       next_of[n] = (n + 5) % POOL;
       end_of[n] = OFF_W'($urandom);
       taken_of[n] = ($urandom % 8) != 0;
+      new_hist(n);
     end
+  endtask
+
+  // up to two history bits, the last one set only when it exists
+  task automatic new_hist(int unsigned n);
+    hist_cnt_of[n]   = HIST_CNT_W'($urandom % 3);
+    hist_taken_of[n] = (hist_cnt_of[n] != 0) && ($urandom % 2 != 0);
   endtask
 
   task automatic change_program();
@@ -130,12 +141,15 @@ module tb_succ;
     n = $urandom % POOL;
     next_of[n] = $urandom % POOL;
     end_of[n] = OFF_W'($urandom);
+    new_hist(n);
   endtask
 
   function automatic longint key(int unsigned block, vaddr_t succ, logic [OFF_W-1:0] end_off,
-                                 logic taken, vaddr_t target);
-    return ((longint'(block) * POOL + index_of(succ)) * (POOL + 1) + index_of(target)) * 32 +
-        longint'(end_off) * 2 + longint'(taken);
+                                 logic taken, vaddr_t target, logic [HIST_CNT_W-1:0] hist_cnt,
+                                 logic hist_taken);
+    return (((longint'(block) * POOL + index_of(succ)) * (POOL + 1) + index_of(target)) * 32 +
+            longint'(end_off) * 2 + longint'(taken)) * 8 + longint'(hist_cnt) * 2 +
+        longint'(hist_taken);
   endfunction
 
   task automatic clear_reference();
@@ -192,6 +206,8 @@ module tb_succ;
     override_pred.taken = taken_of[s1_q];
     override_pred.target = pool[next_of[s1_q]];
     override_pred.btb_hit = 1'b1;
+    override_pred.hist_cnt = hist_cnt_of[s1_q];
+    override_pred.hist_taken = hist_taken_of[s1_q];
     wr = s0_valid_q && !stall && !replay && !over && !redirect;
     s0_wr = wr;
     #1;
@@ -206,7 +222,8 @@ module tb_succ;
         if (hit && !expect_hit) begin
           fail("hint without a matching entry");
         end else if (hit && ((pred.end_off != expected.end_off) || (pred.taken != expected.taken)
-                   || (pred.target != expected.target))) begin
+                   || (pred.target != expected.target) || (pred.hist_cnt != expected.hist_cnt)
+                   || (pred.hist_taken != expected.hist_taken))) begin
           fail("hint differs from the last write");
         end else if (!hit && expect_hit) begin
           if (expected.lost) lost_hits++;
@@ -217,7 +234,14 @@ module tb_succ;
         if (hit && !expect_known) begin
           fail("hint without an entry read");
         end else if (hit && !written.exists(
-                key(expected.block, pool[s0_q], pred.end_off, pred.taken, pred.target)
+                key(
+                    expected.block,
+                    pool[s0_q],
+                    pred.end_off,
+                    pred.taken,
+                    pred.target,
+                    pred.hist_cnt,
+                    pred.hist_taken)
             )) begin
           fail("hint that was never written for this pair");
         end else if (!hit && expect_hit) begin
@@ -267,9 +291,19 @@ module tb_succ;
           succ: pool[s1_q],
           end_off: end_of[s1_q],
           taken: taken_of[s1_q],
-          target: pool[next_of[s1_q]]
+          target: pool[next_of[s1_q]],
+          hist_cnt: hist_cnt_of[s1_q],
+          hist_taken: hist_taken_of[s1_q]
       };
-      written[key(prev_q, pool[s1_q], end_of[s1_q], taken_of[s1_q], pool[next_of[s1_q]])] = 1'b1;
+      written[key(
+          prev_q,
+          pool[s1_q],
+          end_of[s1_q],
+          taken_of[s1_q],
+          pool[next_of[s1_q]],
+          hist_cnt_of[s1_q],
+          hist_taken_of[s1_q]
+      )] = 1'b1;
     end
     if (redirect) begin
       held_q.valid = 1'b0;
