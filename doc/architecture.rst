@@ -359,10 +359,12 @@ PMP                                    not built yet
 Memories and timing
 -------------------
 
-Arrays above 4,096 bits sit behind ``nfe_ram_1rw``, which has a behavioral
-model for simulation and maps onto the ASAP7 one-port fakeram macros in
-synthesis when ``NFE_ASAP7_MACROS`` is defined. The macros have no write mask,
-so arrays are split by the fields that are written separately.
+Arrays sit behind ``nfe_ram_1rw``, which has a behavioral model for
+simulation and maps onto the ASAP7 one-port fakeram macros in synthesis when
+``NFE_ASAP7_MACROS`` is defined. An array maps onto macros when it holds more
+than 4,096 bits or when its instance sets the ``MACRO`` parameter, and
+otherwise it is built from flops. The macros have no write mask, so arrays are
+split by the fields that are written separately.
 
 =================== ====================== ==========================
 array               split                  macro
@@ -371,15 +373,19 @@ BTB                 4 ways x 4 banks       256 x 128
 successor table     4 ways x 4 banks       2 x 128 x 64
 I-cache data        8 ways x 2 halves      64 x 256
 bimodal             2 slots x 4 banks      flops (1,024 x 2 each)
-tagged TAGE tables  tables x 2 slots x     flops (128 x 14 each)
+tagged TAGE tables  tables x 2 slots x     128 x 64, forced
                     4 banks
 indirect table      4 banks                128 x 64
 global history      none                   flops (512)
 =================== ====================== ==========================
 
-Each tagged array is 1,792 bits, below the macro size, so the tagged tables
-are flops (about 86,000 bits at six tables). Their valid bits and those of the
-indirect table are separate flops that reset clears.
+Each tagged array holds 128 entries of 14 bits, below the 4,096-bit
+threshold, so its instance sets ``MACRO`` and it occupies the low 14 bits of one
+128 x 64 macro. Six tables take 48 macros. Merging slot halves or banks into
+wider macros would save area, but a training write of one slot would then
+overwrite the other, since the macros have no write mask. The valid bits of
+the tagged tables and of the indirect table are separate flops that reset
+clears.
 
 ===================================================== ===============================================
 path                                                  cycles after the registered redirect (cycle 0)

@@ -126,9 +126,11 @@ module nfe_tage
           assign write = tage_we_i[table_nr][slot] && (train_table_bank == TAGE_BANK_W'(bank));
           assign read  = lookup_i && (idx[TAGE_BANK_W-1:0] == TAGE_BANK_W'(bank));
 
+          // forced onto a macro although below the size threshold, to keep the tables out of flops
           nfe_ram_1rw #(
               .DEPTH(TAGE_BANK_ROWS),
-              .WIDTH(ENTRY_W)
+              .WIDTH(ENTRY_W),
+              .MACRO(1'b1)
           ) u_ram (
               .clk_i(clk_i),
               .en_i(write || read),

@@ -1,6 +1,7 @@
 module nfe_ram_1rw #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 128,
+    parameter  bit          MACRO  = 1'b0,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input logic clk_i,
@@ -11,11 +12,14 @@ module nfe_ram_1rw #(
     output logic [WIDTH-1:0] rdata_o
 );
 
-  // arrays above 4096 bits map onto the ASAP7 fakeram macros in synthesis
+  // arrays above 4096 bits, and smaller ones that set MACRO, map onto the ASAP7
+  // fakeram macros in synthesis
 `ifdef NFE_ASAP7_MACROS
-  localparam bit USE_MACRO = DEPTH * WIDTH > 4096;
+  localparam bit USE_MACRO = MACRO || (DEPTH * WIDTH > 4096);
 `else
   localparam bit USE_MACRO = 1'b0;
+  logic unused_macro;
+  assign unused_macro = MACRO;
 `endif
 
   if (USE_MACRO) begin : g_macro
