@@ -36,7 +36,9 @@ from a 6-wide decoder. The micro-op cache is specified but not built yet.
   bimodal base of 8,192 counters and six 1,024-entry tagged tables (4 to 8)
   over a 256-bit global history with folded registers, a 512-entry
   history-indexed indirect target table, and a 32-entry return stack, with
-  the history and stack checkpointed per block.
+  the history and stack checkpointed per block. A 2,048-entry successor
+  table beside the main BTB keeps loops of more taken blocks than the
+  micro-BTB holds at zero bubbles.
 - Fetch target queue of 48 entries (16 to 64) in flops with prediction,
   prefetch, fetch, commit and training pointers and repair on every redirect.
 - Commit-time training with a fixed write latency, so a reference model
@@ -120,10 +122,9 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | delivery targets of 5.4 and 3.7 micro-ops per cycle missed (3.79 and 3.52) | they need the micro-op cache; the decoder path delivers at most one block per cycle and six micro-ops |
 | micro-op cache hit rate and its 5-cycle redirect latency not measured | no micro-op cache |
 | the reference model checks BTB, bimodal and return stack only; a run fails its prediction check once a tagged table or the indirect table decides a prediction | the model of the tagged tables, global history and indirect table is not written yet; the stream still matches Spike on every run of `dv/tests/cases/top_runs.txt` with that check taken out |
-| each tagged table is eight arrays (two slot halves by four banks) of 128 entries of 14 bits, below the 4,096-bit macro size, so the tagged tables map to about 86,000 flops at six tables | four index banks (review finding R13) and two slot halves leave arrays too small for the ASAP7 macros; not synthesized |
+| each tagged table is eight arrays (two slot halves by four banks) of 128 entries of 14 bits, each forced onto its own 128 x 64 macro, so six tables take 48 macros and use 14 of their 64 bits | the macros have no write mask, so slot halves and banks cannot share a macro without changing training; the mapping was checked by a Yosys elaboration with the macros as black boxes, not synthesized |
 | PMP check not built; `pmp_execute_removed` fails | planned; the PMP inputs are unused |
 | I-cache and micro-op cache parity not built; `--parity-flips` exits with status 2 | planned |
-| a loop of more than 32 taken blocks pays one bubble per main-BTB taken block | no successor prediction in the main BTB (review case S4) |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | a redirect target whose bits 63 to 41 are not the sign extension of bit 40 | only bits 40 to 0 are kept, so the fault micro-op's trap value is wrong for such a target |
 | the harness back end redirects at any wrong-path micro-op | a real back end detects only resolved branches; this hides review case S1, which needs the micro-op cache |
