@@ -208,6 +208,12 @@ prediction and the reference model does not model it. In the top-level run of
 ``succ_chain_576``, a loop of 576 blocks of four instructions (the most the
 micro-op cache can hold), s1 overrides 578 taken blocks over 20 passes and the
 same number over 5, so none once the table has filled (review case R18).
+In ``succ_chain_cond``, the 200-block loop with every jump turned into an
+always-taken conditional branch, s1 overrides 300 blocks over 40 passes. With
+the history update left out of the entry, the same run has 8,381 overrides,
+about one per hinted block. Both figures come from runs with the
+prediction-model check taken out, since the model does not cover the tagged
+tables yet and stops that run at its first tagged-table prediction.
 
 The hint path starts at the array output or at the held register and runs
 through the tag and successor compares, the way select and the s0 next-start
@@ -217,7 +223,9 @@ same select. The hint never feeds an array address in its own cycle. It also
 sets the end of B in the s0 FTQ write, which the prefetcher can read through
 the FTQ bypass, and it reaches that point before the override does through the
 bypass select. Writes go through the buffer, so the override feeds only flop
-inputs there. The hint path has not been timed in synthesis.
+inputs there. The history update of the hint steers the s0 history advance
+into the pointer and folded registers, as the micro-BTB's update does. The hint
+path has not been timed in synthesis.
 
 Fetch target queue
 ------------------
