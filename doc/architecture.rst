@@ -213,7 +213,7 @@ always-taken conditional branch, s1 overrides 300 blocks over 40 passes. With
 the history update left out of the entry, the same run has 8,381 overrides,
 about one per hinted block. Both figures come from runs with the
 prediction-model check taken out, since the model does not cover the tagged
-tables yet and stops that run at its first tagged-table prediction.
+tables yet and its check stops that run early.
 
 The hint path starts at the array output or at the held register and runs
 through the tag and successor compares, the way select and the s0 next-start
