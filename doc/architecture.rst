@@ -111,8 +111,8 @@ entries in a circular buffer and overwrites its oldest entry when it overflows.
 The global history of 256 conditional-branch directions lives in a 512-bit
 circular buffer with a pointer, with three folded registers per tagged table
 and one for the indirect table. s0 advances it by the history update that the
-micro-BTB predicts for the block (one bit per cond slot up to the taken one),
-and s1 restarts it from the block's own snapshot when the final update
+micro-BTB or the successor table predicts for the block (one bit per cond slot
+up to the taken one), or by none when both miss, and s1 restarts it from the block's own snapshot when the final update
 differs. The extra 256 bits of the buffer keep every bit that a repair can
 read, because the blocks in flight write at most 2 (FTQ_DEPTH + 2) bits ahead.
 Each block also records the three bits per history length that the next shifts
