@@ -43,11 +43,12 @@ Build status
 ================== ==============================================================
 unit               status
 ================== ==============================================================
-nfe_bpu            s0 and s1 pipeline, micro-BTB, main BTB, bimodal base, return stack
-nfe_tage           bimodal base built, tagged tables and folded history not built
-nfe_ras_ind        return stack built, indirect table not built
+nfe_bpu            s0 and s1 pipeline, micro-BTB, successor table, main BTB, global history,
+                   repair
+nfe_tage           bimodal base, tagged tables, folded history built
+nfe_ras_ind        return stack and indirect table built
 nfe_ftq            built
-nfe_ctrl           built, with commit-time training of BTB and bimodal base
+nfe_ctrl           built, with commit-time training of BTB, TAGE and indirect table
 nfe_itlb           built, with the PMP check
 nfe_icache         built, with tag and data parity
 nfe_align          built
@@ -84,10 +85,13 @@ Prediction takes two stages.
 =========== =================================================================================
 stage       work
 =========== =================================================================================
-s0          micro-BTB lookup of the registered block start, next start in the same cycle;
-            FTQ write; BTB and bimodal index computed and their arrays read
-s1          BTB tag compare, slot and counter select, return stack, final prediction;
-            FTQ rewrite; override of s0 when the final next start differs
+s0          micro-BTB lookup of the registered block start, next start and history update
+            in the same cycle; FTQ write; BTB, successor-table, bimodal, tagged-table and
+            indirect indices and tags hashed from the start and the folded registers, arrays
+            read
+s1          BTB and TAGE tag compares, provider select, indirect and return-stack targets,
+            final prediction; FTQ rewrite; override of s0 when the final next start or
+            history update differs
 =========== =================================================================================
 
 The micro-BTB has 32 fully associative entries in flops and gives zero-bubble
@@ -95,24 +99,133 @@ taken branches. It is written from every s1 override and never affects a final
 prediction. The main BTB has 1,024 sets of four ways. Each entry holds a
 20-bit tag, the fall-through point and two branch slots. Slot 0 holds a
 conditional branch and slot 1 a branch of any kind. The bimodal base has one
-table of 4,096 two-bit counters per slot. The return stack has 32 entries in a
-circular buffer and overwrites its oldest entry when it overflows. The exact
+table of 4,096 two-bit counters per slot. ``TAGE_TABLES`` tagged tables (6 by
+default) of 1,024 entries each are split into two slot halves of 512, so one
+read gives both slots of a block. An entry holds a 9-bit tag, a 3-bit counter
+and a 2-bit useful counter, and valid bits are kept in flops because the arrays
+are not reset. The longest hitting table provides the direction, and the
+bimodal counter decides when none hits. The indirect table has 512 entries of a
+tag and a target and predicts ind and icall slots. The return stack has 32
+entries in a circular buffer and overwrites its oldest entry when it overflows.
+
+The global history of 256 conditional-branch directions lives in a 512-bit
+circular buffer with a pointer, with three folded registers per tagged table
+and one for the indirect table. s0 advances it by the history update that the
+micro-BTB or the successor table predicts for the block (one bit per cond slot
+up to the taken one), or by none when both miss, and s1 restarts it from the block's own snapshot when the final update
+differs. The extra 256 bits of the buffer keep every bit that a repair can
+read, because the blocks in flight write at most 2 (FTQ_DEPTH + 2) bits ahead.
+Each block also records the three bits per history length that the next shifts
+drop, so a repair of up to three bits needs no read of the buffer and is done
+in the redirect cycle. The exact
 prediction and training rules are given in the interface specification,
 because the reference model reproduces every prediction.
 
 Return-stack state advances only with final predictions. Each FTQ entry keeps
-a snapshot of the stack pointer and top entry from before its block, and every
-redirect restores the snapshot of the named entry and then applies the named
-instruction if it executed.
+a snapshot of the stack pointer and top entry, the history pointer and every
+folded register from before its block, and every redirect restores the
+snapshot of the named entry, shifts in the not-taken cond slots before the
+named offset and then applies the named instruction if it executed.
 
 The two single-cycle loops are the micro-BTB loop (tag match, target select,
-next-start select) and the s1 override (macro clock-to-output, tag compare,
-counter select, slot and target select, next-start select). The s1 override
+next-start select) and the s1 override (macro clock-to-output, BTB and TAGE
+tag compares, provider select, slot and target select, next-start select).
+Index and tag hashes are XORs of registered values in s0. The history after
+an override is shifted from the registered snapshot of the s1 block, so the
+late final update only steers a few XOR levels. The s1 override
 has no adder, because the fall-through starts of s1 are computed in s0 from the
 registered start. The micro-BTB loop has one, the sequential next start of s0,
 which runs beside the tag match. The override also gates the s0 write, so its
 path continues through the FTQ bypass to the enables of the I-cache data
 macros. That path has not been timed.
+
+Successor prediction
+~~~~~~~~~~~~~~~~~~~~
+
+A loop of more than 32 taken blocks misses in the micro-BTB on every block, so
+without further help each taken block would wait for the s1 override and cost
+one bubble (review case S4). ``nfe_succ`` sits beside the main BTB in
+``nfe_bpu`` and holds, for a block A, the s0 prediction of the block B that
+followed it. It has 2,048 entries in four ways, so 512 sets, banked by
+block-start bits 6 to 5 like the BTB.
+
+=============== ====== =================================================================
+field           bits   contents
+=============== ====== =================================================================
+tag             16     A[25:14] and A[4:1]
+successor       41     start of B
+end             4      end parcel of B
+taken           1      B ends in a taken branch
+next            41     start of the block after B
+history count   2      conditional slots of B that shift the global history
+history taken   1      direction of the last shifted bit
+=============== ====== =================================================================
+
+The set of A is A[13:5] XOR (A[4:1] shifted left by 5). The five prediction
+fields are the ones the micro-BTB keeps from a ``pred_t``, so an entry is 106
+bits wide. Valid bits are
+in flops and cleared by reset. The entries are in one-port arrays behind
+``nfe_ram_1rw``, one per way and bank (128 rows each).
+
+The table is read with A's BTB lookup in s0, so its data arrives while A is
+in s1. In that cycle B sits in s0. When the micro-BTB misses on B, a way whose
+tag matches A and whose successor equals B gives B's end, taken bit and next
+start and history update, and s0 writes B with them, advances the global
+history by that update and moves on to B's next start. Because s1 also
+overrides a block whose history update differs from the one s0 used, an entry
+without the update would save nothing for any block that holds a conditional
+branch. The lowest
+matching way wins. The micro-BTB keeps priority, and without either hit s0
+falls back to the sequential block as before.
+
+The entry of the block in s1 is also registered (tag matched against A only)
+and held until A's successor leaves s0, so it still serves when s0 stalls
+behind A and in the cycle after an override. When s1 overrides A, s0 holds
+A's final next start in the following cycle, and if that equals the held
+entry's successor, s0 takes the next start from the held entry. An override
+or a redirect therefore costs one bubble, and the chain restarts at once
+instead of costing a bubble per block until the micro-BTB hits again. A
+redirect clears the held entry.
+
+Writes come from s1. When s1 overrides block B and the block in s1 before it
+(A) was its predecessor on the predicted path, A's entry is written with B's
+start and B's final prediction. The way is the one that hit on A's lookup,
+else the lowest way that was invalid at that lookup, else A[15:14]. The first
+block after a redirect has no predecessor and writes nothing. A write first
+enters a four-entry write buffer and drains into its array when no lookup
+reads that bank in the cycle. A lookup also reads the buffer, and a buffered
+write to the same set and way takes the place of the array data, so a write is
+seen from the cycle after it was made (review case R17). A new write to a set
+and way that is already buffered replaces the buffered one. When the buffer is
+full, its oldest write takes its bank even against a lookup, and that lookup
+sees no successor entry. The lookup is not launched again, because the main
+BTB and the bimodal base read normally, and the lost hint costs at most one
+bubble.
+
+The table only steers s0. Every block is still checked by s1, and s1 overrides
+whenever the final prediction differs, so the table never changes a final
+prediction and the reference model does not model it. In the top-level run of
+``succ_chain_576``, a loop of 576 blocks of four instructions (the most the
+micro-op cache can hold), s1 overrides 578 taken blocks over 20 passes and the
+same number over 5, so none once the table has filled (review case R18).
+In ``succ_chain_cond``, the 200-block loop with every jump turned into an
+always-taken conditional branch, s1 overrides 300 blocks over 40 passes. With
+the history update left out of the entry, the same run has 8,381 overrides,
+about one per hinted block. Both figures come from runs with the
+prediction-model check taken out, since the model does not cover the tagged
+tables yet and its check stops that run early.
+
+The hint path starts at the array output or at the held register and runs
+through the tag and successor compares, the way select and the s0 next-start
+select into ``s0_start_q``. It is shorter than the s1 override, which has the
+same start and adds slot and counter select and a 41-bit compare before the
+same select. The hint never feeds an array address in its own cycle. It also
+sets the end of B in the s0 FTQ write, which the prefetcher can read through
+the FTQ bypass, and it reaches that point before the override does through the
+bypass select. Writes go through the buffer, so the override feeds only flop
+inputs there. The history update of the hint steers the s0 history advance
+into the pointer and folded registers, as the micro-BTB's update does. The hint
+path has not been timed in synthesis.
 
 Fetch target queue
 ------------------
@@ -352,19 +465,34 @@ redirect target beyond 41 bits         fault micro-op with the whole target as P
 Memories and timing
 -------------------
 
-Arrays above 4,096 bits sit behind ``nfe_ram_1rw``, which has a behavioral
-model for simulation and maps onto the ASAP7 one-port fakeram macros in
-synthesis when ``NFE_ASAP7_MACROS`` is defined. The macros have no write mask,
-so arrays are split by the fields that are written separately.
+Arrays sit behind ``nfe_ram_1rw``, which has a behavioral model for
+simulation and maps onto the ASAP7 one-port fakeram macros in synthesis when
+``NFE_ASAP7_MACROS`` is defined. An array maps onto macros when it holds more
+than 4,096 bits or when its instance sets the ``MACRO`` parameter, and
+otherwise it is built from flops. The macros have no write mask, so arrays are
+split by the fields that are written separately.
 
 =================== ====================== ==========================
 array               split                  macro
 =================== ====================== ==========================
 BTB                 4 ways x 4 banks       256 x 128
+successor table     4 ways x 4 banks       2 x 128 x 64
 I-cache data        8 ways x 2 halves      64 x 256
 I-cache data parity 8 ways x 2 halves      flops (64 x 8 each)
 bimodal             2 slots x 4 banks      flops (1,024 x 2 each)
+tagged TAGE tables  tables x 2 slots x     128 x 64, forced
+                    4 banks
+indirect table      4 banks                128 x 64
+global history      none                   flops (512)
 =================== ====================== ==========================
+
+Each tagged array holds 128 entries of 14 bits, below the 4,096-bit
+threshold, so its instance sets ``MACRO`` and it occupies the low 14 bits of one
+128 x 64 macro. Six tables take 48 macros. Merging slot halves or banks into
+wider macros would save area, but a training write of one slot would then
+overwrite the other, since the macros have no write mask. The valid bits of
+the tagged tables and of the indirect table are separate flops that reset
+clears.
 
 ===================================================== ===============================================
 path                                                  cycles after the registered redirect (cycle 0)

@@ -195,7 +195,8 @@ module nfe_top
   /* verilator lint_on UNUSEDSIGNAL */
 
   nfe_ctrl #(
-      .FTQ_DEPTH(FTQ_DEPTH)
+      .FTQ_DEPTH  (FTQ_DEPTH),
+      .TAGE_TABLES(TAGE_TABLES)
   ) u_ctrl (
       .clk_i(clk_i),
       .rst_i(rst_i),
