@@ -11,7 +11,8 @@ TOP := nfe_top
 SWEEP_ENDS := UOC_SETS=16 UOC_SETS=64 FTQ_DEPTH=16 FTQ_DEPTH=64 TAGE_TABLES=4 TAGE_TABLES=8
 
 SW_CFLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -nostdlib -nostartfiles -ffreestanding -static -O2 -T sw/link.ld
-SW_ELFS := sw/calltree.elf sw/smc.elf sw/bb8.elf sw/bb4.elf sw/uoc_half.elf
+SW_ELFS := sw/calltree.elf sw/smc.elf sw/bb8.elf sw/bb4.elf sw/uoc_half.elf sw/indirect.elf sw/bb4_128.elf \
+  sw/bb8_128.elf sw/bb4_200.elf sw/bb4_576.elf sw/bb4_128_mispredict.elf
 
 .PHONY: all sw lint test elab sweep model spike clean synth pnr formal mutants
 
@@ -27,6 +28,9 @@ sw: $(SW_ELFS)
 
 sw/calltree.elf: sw/crt0.S sw/calltree.c sw/link.ld
 	$(RISCV_GCC) $(SW_CFLAGS) sw/crt0.S sw/calltree.c -o $@
+
+sw/indirect.elf: sw/crt0.S sw/indirect.c sw/link.ld
+	$(RISCV_GCC) $(SW_CFLAGS) sw/crt0.S sw/indirect.c -o $@
 
 sw/%.elf: sw/%.S sw/kernel.inc sw/link.ld
 	$(RISCV_GCC) $(SW_CFLAGS) -Isw $< -o $@

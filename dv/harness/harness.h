@@ -113,6 +113,7 @@ struct Options {
   unsigned axi_errors = 0;
   std::vector<uint64_t> reset_at;
   unsigned parity_flips = 0;
+  double upc_target = 0;
   bool quiet = false;
   std::string work_dir;
 };

@@ -34,7 +34,7 @@ void usage() {
   std::fprintf(stderr,
                "usage: nfe_harness (--elf FILE | --random N) [--seed S] [--resolve A:B] [--ready P]\n"
                "                   [--max-cycles C] [--interrupts N] [--debug-halts N] [--axi-errors N]\n"
-               "                   [--reset-at C1,C2,...] [--parity-flips N] [--quiet]\n");
+               "                   [--reset-at C1,C2,...] [--parity-flips N] [--upc-target X] [--quiet]\n");
 }
 
 bool parse_options(int argc, char **argv, Options &options) {
@@ -68,6 +68,8 @@ bool parse_options(int argc, char **argv, Options &options) {
       options.axi_errors = unsigned(number);
     else if (name == "--parity-flips" && numeric)
       options.parity_flips = unsigned(number);
+    else if (name == "--upc-target")
+      options.upc_target = std::strtod(value.c_str(), nullptr);
     else if (name == "--resolve") {
       unsigned low = 0, high = 0;
       if (std::sscanf(value.c_str(), "%u:%u", &low, &high) != 2 || low > high) return false;
@@ -290,6 +292,9 @@ int main(int argc, char **argv) {
   std::printf("committed instructions   %llu\n", (unsigned long long)stats.committed);
   std::printf("micro-ops per cycle      %.3f (%llu correct-path micro-ops, %llu fused)\n",
               ratio(stats.uops, stats.cycles), (unsigned long long)stats.uops, (unsigned long long)stats.fused);
+  if (options.upc_target > 0)
+    std::printf("  target at least %.1f micro-ops per cycle, printed for comparison and not a pass criterion\n",
+                options.upc_target);
   std::printf("bubbles per taken branch %.3f (%llu taken transfers predicted right)\n",
               ratio(stats.taken_bubbles, stats.taken_branches), (unsigned long long)stats.taken_branches);
   std::printf("  counted as cycles with uop_ready_i high and no micro-op presented, between the delivery of a\n"
