@@ -24,6 +24,7 @@ bool pred_model_ok() __attribute__((weak));
 std::string pred_model_error() __attribute__((weak));
 void pred_model_stats(FILE *out) __attribute__((weak));
 PredictionBubbles pred_model_bubbles() __attribute__((weak));
+void pred_model_mispredicts(FILE *out, uint64_t committed) __attribute__((weak));
 
 namespace {
 
@@ -307,6 +308,11 @@ int main(int argc, char **argv) {
                 (unsigned long long)b.micro_max, (unsigned long long)b.main_taken,
                 ratio(b.main_bubbles, b.main_taken), (unsigned long long)b.main_max);
     std::printf("  counted as cycles without an s0 write between the s0 writes of a taken block and its target\n");
+    std::printf("  main-BTB taken by TAGE %llu avg %.3f max %llu; by the bimodal base or a non-cond slot %llu avg %.3f "
+                "max %llu (target at most 1)\n",
+                (unsigned long long)b.main_tagged_taken, ratio(b.main_tagged_bubbles, b.main_tagged_taken),
+                (unsigned long long)b.main_tagged_max, (unsigned long long)b.main_other_taken,
+                ratio(b.main_other_bubbles, b.main_other_taken), (unsigned long long)b.main_other_max);
     std::printf("  excluded cycles        FTQ full %llu, redirect %llu, replay %llu (%llu taken blocks cut by a redirect, "
                 "not averaged)\n",
                 (unsigned long long)b.excluded_full, (unsigned long long)b.excluded_redirect,
@@ -315,6 +321,10 @@ int main(int argc, char **argv) {
                 (unsigned long long)b.training_writes);
     std::printf("  s0 idle cycles without a cause %llu, lookups launched beside a write to their bank %llu\n",
                 (unsigned long long)b.idle_without_cause, (unsigned long long)b.same_bank_launches);
+    if (b.successor_observed)
+      std::printf("successor-table hits     %llu\n", (unsigned long long)b.successor_hits);
+    else
+      std::printf("successor-table hits     n/a (no observation signal in this build)\n");
   } else {
     std::printf("prediction bubbles       n/a\n");
     std::printf("replayed lookups         n/a\n");
@@ -329,6 +339,7 @@ int main(int argc, char **argv) {
   std::printf("micro-op cache hit rate  n/a\n");
   std::printf("branch MPKI              %.3f (%llu mispredict redirects)\n",
               1000.0 * ratio(stats.mispredicts, stats.committed), (unsigned long long)stats.mispredicts);
+  if (pred_model_mispredicts) pred_model_mispredicts(stdout, stats.committed);
   std::printf("redirects                %llu (exceptions %llu, interrupts %llu, debug halts %llu)\n",
               (unsigned long long)stats.redirects, (unsigned long long)stats.exceptions,
               (unsigned long long)stats.interrupts, (unsigned long long)stats.debug_halts);

@@ -1,7 +1,8 @@
 module nfe_pred_monitor
   import nfe_pkg::*;
 #(
-    parameter int unsigned FTQ_DEPTH = nfe_pkg::FTQ_DEPTH
+    parameter int unsigned FTQ_DEPTH = nfe_pkg::FTQ_DEPTH,
+    parameter int unsigned TAGE_TABLES = nfe_pkg::TAGE_TABLES
 ) (
     input logic clk_i,
     input logic rst_i,
@@ -15,7 +16,10 @@ module nfe_pred_monitor
     nfe_train_if train
 );
 
-  import "DPI-C" function void nfe_pred_dpi_config(input int unsigned ftq_depth);
+  import "DPI-C" function void nfe_pred_dpi_config(
+    input int unsigned ftq_depth,
+    input int unsigned tage_tables
+  );
 
   import "DPI-C" function void nfe_pred_dpi_reset(input longint unsigned boot_addr);
 
@@ -77,6 +81,63 @@ module nfe_pred_monitor
     input int unsigned ctr1
   );
 
+  import "DPI-C" function void nfe_pred_dpi_s0_hist(
+    input int unsigned ptr,
+    input longint unsigned h0,
+    input longint unsigned h1,
+    input longint unsigned h2,
+    input longint unsigned h3,
+    input int unsigned f0,
+    input int unsigned f1,
+    input int unsigned f2,
+    input int unsigned f3,
+    input int unsigned f4,
+    input int unsigned f5,
+    input int unsigned f6,
+    input int unsigned f7,
+    input int unsigned ind_fold,
+    input int unsigned drop
+  );
+
+  import "DPI-C" function void nfe_pred_dpi_s1_tage(
+    input int unsigned hist_cnt,
+    input bit hist_taken,
+    input longint unsigned t0,
+    input longint unsigned t1,
+    input longint unsigned t2,
+    input longint unsigned t3,
+    input longint unsigned t4,
+    input longint unsigned t5,
+    input longint unsigned t6,
+    input longint unsigned t7,
+    input int unsigned ind_idx,
+    input int unsigned ind_tag,
+    input bit ind_v,
+    input int unsigned ind_entry_tag,
+    input longint unsigned ind_target
+  );
+
+  import "DPI-C" function void nfe_pred_dpi_tage_write(
+    input longint unsigned cycle,
+    input int unsigned table_index,
+    input int unsigned slot,
+    input int unsigned idx,
+    input int unsigned tag,
+    input int unsigned ctr,
+    input int unsigned u
+  );
+
+  import "DPI-C" function void nfe_pred_dpi_ind_write(
+    input longint unsigned cycle,
+    input int unsigned idx,
+    input int unsigned tag,
+    input longint unsigned target
+  );
+
+  import "DPI-C" function void nfe_pred_dpi_successor_observed();
+
+  import "DPI-C" function void nfe_pred_dpi_successor_hit(input longint unsigned cycle);
+
   import "DPI-C" function void nfe_pred_dpi_s0(
     input longint unsigned cycle,
     input int unsigned idx,
@@ -133,7 +194,48 @@ module nfe_pred_monitor
   assign write_entry = train.btb_entry;
   assign tr_entry = ftq_ctrl.tr_entry;
 
-  initial nfe_pred_dpi_config(FTQ_DEPTH);
+  // h[i] of the written block, read from the buffer at the snapshot pointer
+  logic [GHIST_LEN-1:0] s0_history;
+  always_comb begin
+    for (int i = 0; i < GHIST_LEN; i++) begin
+      s0_history[i] = bpu_ftq.s0_ghist[GHIST_PTR_W'(s0_snap.hist.ptr - GHIST_PTR_W'(i))];
+    end
+  end
+
+  // folded registers and dropped bits, packed as the model unpacks them
+  logic [TAGE_MAX_TABLES-1:0][31:0] s0_fold_word;
+  logic [31:0] s0_drop_word;
+  always_comb begin
+    s0_drop_word = '0;
+    for (int t = 0; t < TAGE_MAX_TABLES; t++) begin
+      s0_fold_word[t] = 32'(s0_snap.hist.fold[t].idx) | (32'(s0_snap.hist.fold[t].tag1) << 7) |
+          (32'(s0_snap.hist.fold[t].tag2) << 16);
+    end
+    for (int t = 0; t <= TAGE_MAX_TABLES; t++) begin
+      s0_drop_word = s0_drop_word | (32'(s0_snap.hist.drop[t]) << (3 * t));
+    end
+  end
+
+  // tagged metadata of the final prediction, one word per table
+  logic [TAGE_MAX_TABLES-1:0][63:0] s1_tage_word;
+  always_comb begin
+    for (int t = 0; t < TAGE_MAX_TABLES; t++) begin
+      s1_tage_word[t] = 64'(s1_meta.tage[t].idx) | (64'(s1_meta.tage[t].tag) << 9);
+      for (int s = 0; s < BTB_SLOTS; s++) begin
+        s1_tage_word[t] = s1_tage_word[t] | (64'(s1_meta.tage[t].slot[s].v) << (18 + 15 * s)) |
+            (64'(s1_meta.tage[t].slot[s].tag) << (19 + 15 * s)) |
+            (64'(s1_meta.tage[t].slot[s].ctr) << (28 + 15 * s)) |
+            (64'(s1_meta.tage[t].slot[s].u) << (31 + 15 * s));
+      end
+    end
+  end
+
+  initial begin
+    nfe_pred_dpi_config(FTQ_DEPTH, TAGE_TABLES);
+`ifdef NFE_SUCCESSOR_HINT
+    nfe_pred_dpi_successor_observed();
+`endif
+  end
 
   always @(posedge clk_i) begin
     rst_q <= rst_i;
@@ -162,6 +264,10 @@ module nfe_pred_monitor
 
       // final prediction
       if (bpu_ftq.s1_wr) begin
+        nfe_pred_dpi_s1_tage(32'(s1_pred.hist_cnt), s1_pred.hist_taken, s1_tage_word[0], s1_tage_word[1],
+                             s1_tage_word[2], s1_tage_word[3], s1_tage_word[4], s1_tage_word[5],
+                             s1_tage_word[6], s1_tage_word[7], 32'(s1_meta.ind.idx), 32'(s1_meta.ind.tag),
+                             s1_meta.ind.v, 32'(s1_meta.ind.entry.tag), 64'(s1_meta.ind.entry.target));
         nfe_pred_dpi_s1(cycle, 32'(bpu_ftq.s1_idx), 32'(s1_pred.end_off), s1_pred.taken,
                         32'(s1_pred.taken_slot), 64'(s1_pred.target), s1_pred.btb_hit,
                         s1_pred.slot[0].v, 32'(s1_pred.slot[0].kind), 32'(s1_pred.slot[0].end_off),
@@ -177,6 +283,10 @@ module nfe_pred_monitor
 
       // block written in s0
       if (bpu_ftq.s0_wr) begin
+        nfe_pred_dpi_s0_hist(32'(s0_snap.hist.ptr), s0_history[63:0], s0_history[127:64],
+                             s0_history[191:128], s0_history[255:192], s0_fold_word[0], s0_fold_word[1],
+                             s0_fold_word[2], s0_fold_word[3], s0_fold_word[4], s0_fold_word[5],
+                             s0_fold_word[6], s0_fold_word[7], 32'(s0_snap.hist.ind_fold), s0_drop_word);
         nfe_pred_dpi_s0(cycle, 32'(bpu_ftq.s0_idx), 64'(bpu_ftq.s0_start), 32'(s0_snap.ras_ptr),
                         64'(s0_snap.ras_top), bpu_ftq.s1_override);
       end
@@ -196,6 +306,26 @@ module nfe_pred_monitor
         nfe_pred_dpi_bim_write(cycle, 32'(train.bim_we), 32'(train.bim_idx), 32'(train.bim_ctr[0]),
                                32'(train.bim_ctr[1]));
       end
+      for (int t = 0; t < TAGE_MAX_TABLES; t++) begin
+        for (int s = 0; s < BTB_SLOTS; s++) begin
+          if (train.tage_we[t][s]) begin
+            nfe_pred_dpi_tage_write(cycle, t, s, 32'(train.tage_idx[t]), 32'(train.tage_entry[t][s].tag),
+                                    32'(train.tage_entry[t][s].ctr), 32'(train.tage_entry[t][s].u));
+          end
+        end
+      end
+      if (train.ind_we) begin
+        nfe_pred_dpi_ind_write(cycle, 32'(train.ind_idx), 32'(train.ind_entry.tag),
+                               64'(train.ind_entry.target));
+      end
+
+      // the successor-table hint has no observation signal yet; define NFE_SUCCESSOR_HINT once
+      // nfe_bpu_ftq_if carries succ_hit
+`ifdef NFE_SUCCESSOR_HINT
+      if (bpu_ftq.succ_hit) begin
+        nfe_pred_dpi_successor_hit(cycle);
+      end
+`endif
 
       nfe_pred_dpi_cycle_end(cycle);
       cycle <= cycle + 1;
@@ -205,7 +335,8 @@ module nfe_pred_monitor
 endmodule
 
 bind nfe_top nfe_pred_monitor #(
-    .FTQ_DEPTH(FTQ_DEPTH)
+    .FTQ_DEPTH(FTQ_DEPTH),
+    .TAGE_TABLES(TAGE_TABLES)
 ) u_pred_monitor (
     .clk_i(clk_i),
     .rst_i(rst_i),

@@ -30,6 +30,8 @@ struct PendingWrite {
   Training t;
   bool btb_seen = false;
   bool bim_seen = false;
+  unsigned tage_seen = 0;
+  bool ind_seen = false;
 };
 
 struct Stats {
@@ -39,7 +41,15 @@ struct Stats {
   uint64_t trainings = 0;
   uint64_t btb_writes = 0;
   uint64_t bim_writes = 0;
+  uint64_t tage_writes = 0;
+  uint64_t ind_writes = 0;
   uint64_t silent_trainings = 0;
+  uint64_t histories = 0;
+  uint64_t repairs = 0;
+  uint64_t cond_slots = 0;
+  uint64_t tagged_directions = 0;
+  uint64_t indirect_hits = 0;
+  uint64_t mispredicts[8] = {};
 };
 
 // bubble measure of one taken block, from its s1 cycle to the s0 write of its target
@@ -48,6 +58,7 @@ struct TakenRecord {
   bool open = false;
   bool released = false;
   bool main_btb = false;
+  bool tagged = false;
   bool cut = false;
   uint64_t target = 0;
   uint64_t bubbles = 0;
@@ -72,7 +83,11 @@ struct Model {
   bool btb_valid[kBtbSets][kBtbWays] = {};
   uint8_t ctr[2][kBimEntries] = {};
   bool ctr_written[2][kBimEntries] = {};
+  TageEntry tage[kTageMaxTables][2][kTageEntries];
+  IndEntry ind[kIndEntries];
   Ras ras;
+  History hist;
+  unsigned tables = 6;
 
   // ftq bookkeeping
   unsigned depth = 48;
@@ -80,6 +95,10 @@ struct Model {
   std::vector<uint64_t> seen_start = std::vector<uint64_t>(64);
   std::vector<unsigned> seen_ptr = std::vector<unsigned>(64);
   std::vector<uint64_t> seen_top = std::vector<uint64_t>(64);
+  std::vector<History> seen_hist = std::vector<History>(64);
+  std::vector<Folds> seen_folds = std::vector<Folds>(64);
+  History s0_hist;
+  Folds s0_folds;
   std::vector<bool> predicted = std::vector<bool>(64);
   bool started = false;
   unsigned commit_ptr = 0;
@@ -165,6 +184,8 @@ void apply(Model &m, const Training &t) {
     m.ctr[q][t.bim.index] = t.bim.ctr[q];
     m.ctr_written[q][t.bim.index] = true;
   }
+  for (const TageWrite &w : t.tage) m.tage[w.table][w.slot][w.index] = w.entry;
+  if (t.ind.we) m.ind[t.ind.index] = t.ind.entry;
 }
 
 // a lookup sees the writes of the cycles before its launch
@@ -182,6 +203,12 @@ std::string describe(const Prediction &p, const Meta &meta) {
     s << " | slot" << i << " v " << p.slot[i].valid << " kind " << p.slot[i].kind << " end " << p.slot[i].end
       << " target " << hex(p.slot[i].target) << " ctr " << meta.ctr[i] << (meta.ctr_known[i] ? "" : "?");
   s << " | way " << meta.hit_way << " set_valid " << meta.set_valid << " ft " << meta.entry.ft;
+  s << " | hist " << p.hist_cnt << "/" << p.hist_taken;
+  for (unsigned q = 0; q < 2; q++) {
+    Direction d = tage_direction(meta, model().tables, q);
+    s << " | slot" << q << " provider " << d.provider << " alternate " << d.alternate;
+  }
+  s << " | ind idx " << meta.ind.index << " tag " << meta.ind.tag << " v " << meta.ind.entry.valid;
   return s.str();
 }
 
@@ -202,7 +229,7 @@ void check_entry(uint64_t cycle, unsigned idx, uint64_t start, const std::string
   check_slot(cycle, idx, start, name + ".slot1", expected.slot[1], seen.slot[1]);
 }
 
-// final prediction from the arrays and the return stack, no side effects
+// final prediction from the arrays, the history and the return stack, no side effects
 void lookup(const Model &m, uint64_t start, uint64_t unknown_target, Prediction &p, Meta &meta, std::string &gap) {
   p = Prediction();
   meta = Meta();
@@ -219,6 +246,22 @@ void lookup(const Model &m, uint64_t start, uint64_t unknown_target, Prediction 
     meta.ctr[q] = m.ctr[q][index];
     meta.ctr_known[q] = m.ctr_written[q][index];
   }
+
+  // tagged and indirect reads, for every block
+  Folds f = folds_of(m.hist, m.tables);
+  for (unsigned t = 0; t < m.tables; t++) {
+    TageMeta &x = meta.tage[t];
+    x.index = tage_index(start, f.index[t]);
+    x.tag = tage_tag(start, f.tag1[t], f.tag2[t]);
+    for (unsigned q = 0; q < 2; q++) {
+      const TageEntry &e = m.tage[t][q][x.index];
+      if (e.valid) x.slot[q] = e;
+    }
+  }
+  meta.ind.index = ind_index(start, f.ind);
+  meta.ind.tag = ind_tag(start);
+  if (m.ind[meta.ind.index].valid) meta.ind.entry = m.ind[meta.ind.index];
+
   if (way_hit < 0) {
     p.end = limit - 1;
     p.target = (start + 2 * limit) & kVaMask;
@@ -236,17 +279,23 @@ void lookup(const Model &m, uint64_t start, uint64_t unknown_target, Prediction 
     if (!p.slot[i].valid) continue;
     bool taken = true;
     if (p.slot[i].kind == kCond) {
-      if (!meta.ctr_known[i] && gap.empty())
+      Direction d = tage_direction(meta, m.tables, i);
+      if (d.provider < 0 && !meta.ctr_known[i] && gap.empty())
         gap = "unwritten counter of slot " + std::to_string(i) + " read (spec gap)";
-      taken = meta.ctr[i] >= 2;
+      taken = d.taken;
+      p.hist_cnt++;
+      p.hist_taken = taken;
     }
     if (!taken) continue;
     p.taken = true;
     p.taken_slot = i;
     p.end = p.slot[i].end;
-    if (p.slot[i].kind == kRet) {
+    unsigned kind = p.slot[i].kind;
+    if (kind == kRet) {
       // an entry never pushed since reset holds no defined value, so the design's target is taken
       p.target = m.ras.known[m.ras.ptr] ? m.ras.entry[m.ras.ptr] : unknown_target & kVaMask;
+    } else if ((kind == kInd || kind == kIcall) && meta.ind.entry.valid && meta.ind.entry.tag == meta.ind.tag) {
+      p.target = meta.ind.entry.target & kVaMask;
     } else {
       p.target = p.slot[i].target;
     }
@@ -255,6 +304,68 @@ void lookup(const Model &m, uint64_t start, uint64_t unknown_target, Prediction 
     p.end = fall - 1;
     p.target = (start + 2 * fall) & kVaMask;
   }
+}
+
+std::string history_words(const History &h) {
+  std::string text;
+  for (int word = 3; word >= 0; word--) {
+    char buf[24];
+    uint64_t value = 0;
+    for (unsigned i = 0; i < 64; i++)
+      if (h.bits[word * 64 + i]) value |= uint64_t(1) << i;
+    snprintf(buf, sizeof buf, "%016" PRIx64, value);
+    text += buf;
+    if (word) text += "_";
+  }
+  return text;
+}
+
+// snapshot of the history before a block, as s0 wrote it
+void check_history(Model &m, uint64_t cycle, unsigned idx, uint64_t start, const History &expected,
+                   const History &seen, const Folds &seen_folds) {
+  check(cycle, idx, start, "s0_snap.hist.ptr", expected.ptr, seen.ptr);
+  if (expected.bits != seen.bits) {
+    unsigned first = 0;
+    while (expected.bits[first] == seen.bits[first]) first++;
+    fail(cycle, idx, start, "s0_ghist h[255:0] (first difference at h[" + std::to_string(first) + "])",
+         history_words(expected), history_words(seen));
+  }
+  Folds f = folds_of(expected, m.tables);
+  for (unsigned t = 0; t < kTageMaxTables; t++) {
+    std::string name = "s0_snap.hist.fold[" + std::to_string(t) + "]";
+    check(cycle, idx, start, name + ".idx", f.index[t], seen_folds.index[t]);
+    check(cycle, idx, start, name + ".tag1", f.tag1[t], seen_folds.tag1[t]);
+    check(cycle, idx, start, name + ".tag2", f.tag2[t], seen_folds.tag2[t]);
+  }
+  check(cycle, idx, start, "s0_snap.hist.ind_fold", f.ind, seen_folds.ind);
+  for (unsigned t = 0; t <= kTageMaxTables; t++)
+    check(cycle, idx, start, "s0_snap.hist.drop[" + std::to_string(t) + "]", f.drop[t], seen_folds.drop[t]);
+  m.stats.histories++;
+}
+
+void check_tage_meta(Model &m, uint64_t cycle, unsigned idx, uint64_t start, const Meta &expected,
+                     const Meta &seen) {
+  (void)m;
+  for (unsigned t = 0; t < kTageMaxTables; t++) {
+    std::string name = "s1_meta.tage[" + std::to_string(t) + "]";
+    check(cycle, idx, start, name + ".idx", expected.tage[t].index, seen.tage[t].index);
+    check(cycle, idx, start, name + ".tag", expected.tage[t].tag, seen.tage[t].tag);
+    for (unsigned q = 0; q < 2; q++) {
+      std::string slot = name + ".slot[" + std::to_string(q) + "]";
+      const TageEntry &a = expected.tage[t].slot[q];
+      const TageEntry &b = seen.tage[t].slot[q];
+      check(cycle, idx, start, slot + ".v", a.valid, b.valid);
+      check(cycle, idx, start, slot + ".tag", a.tag, b.tag);
+      check(cycle, idx, start, slot + ".ctr", a.ctr, b.ctr);
+      check(cycle, idx, start, slot + ".u", a.u, b.u);
+    }
+  }
+  check(cycle, idx, start, "s1_meta.ind.idx", expected.ind.index, seen.ind.index);
+  check(cycle, idx, start, "s1_meta.ind.tag", expected.ind.tag, seen.ind.tag);
+  check(cycle, idx, start, "s1_meta.ind.v", expected.ind.entry.valid, seen.ind.entry.valid);
+  check(cycle, idx, start, "s1_meta.ind.entry.tag", expected.ind.entry.tag, seen.ind.entry.tag);
+  check(cycle, idx, start, "s1_meta.ind.entry.target", expected.ind.entry.target & kVaMask,
+        seen.ind.entry.target & kVaMask);
 }
 
 CycleState &cycle_state(Model &m, uint64_t cycle) {
@@ -278,6 +389,15 @@ void tally(Model &m, const TakenRecord &r) {
     b.main_taken++;
     b.main_bubbles += r.bubbles;
     b.main_max = std::max(b.main_max, r.bubbles);
+    if (r.tagged) {
+      b.main_tagged_taken++;
+      b.main_tagged_bubbles += r.bubbles;
+      b.main_tagged_max = std::max(b.main_tagged_max, r.bubbles);
+    } else {
+      b.main_other_taken++;
+      b.main_other_bubbles += r.bubbles;
+      b.main_other_max = std::max(b.main_other_max, r.bubbles);
+    }
   } else {
     b.micro_taken++;
     b.micro_bubbles += r.bubbles;
@@ -352,6 +472,11 @@ void reset_control(Model &m) {
   // entries keep their contents through reset, but the design may clear them, so the model stops trusting them
   m.ras.ptr = 0;
   for (bool &known : m.ras.known) known = false;
+  for (auto &table : m.tage)
+    for (auto &half : table)
+      for (TageEntry &e : half) e.valid = false;
+  for (IndEntry &e : m.ind) e.valid = false;
+  m.hist = History();
   m.started = false;
   m.commit_ptr = 0;
   m.write_ptr = 0;
@@ -394,7 +519,144 @@ bool entry_equal(const Entry &a, const Entry &b) {
   return true;
 }
 
-Training train_block(const Block &b) {
+unsigned history_length(unsigned tables, unsigned table) {
+  static const unsigned kLengths[5][kTageMaxTables] = {
+      {8, 32, 101, 256, 0, 0, 0, 0},
+      {8, 20, 51, 128, 256, 0, 0, 0},
+      {8, 16, 32, 64, 128, 256, 0, 0},
+      {8, 14, 25, 45, 81, 144, 256, 0},
+      {8, 13, 20, 32, 52, 84, 137, 256},
+  };
+  if (tables < 4 || tables > 8 || table >= tables) return 0;
+  return kLengths[tables - 4][table];
+}
+
+unsigned fold(const History &h, unsigned length, unsigned width) {
+  unsigned value = 0;
+  for (unsigned i = 0; i < length; i++)
+    if (h.bits[i]) value ^= 1u << (i % width);
+  return value;
+}
+
+void shift(History &h, bool taken) {
+  h.bits <<= 1;
+  h.bits[0] = taken;
+  h.ptr = (h.ptr + 1) % kHistBuffer;
+}
+
+Folds folds_of(const History &h, unsigned tables) {
+  Folds f;
+  for (unsigned t = 0; t < tables && t < kTageMaxTables; t++) {
+    unsigned length = history_length(tables, t);
+    f.index[t] = fold(h, length, 7);
+    f.tag1[t] = fold(h, length, 9);
+    f.tag2[t] = fold(h, length, 8);
+    for (unsigned j = 0; j < 3; j++) f.drop[t] |= unsigned(h.bits[length - 1 - j]) << j;
+  }
+  f.ind = fold(h, kIndHistLength, 7);
+  for (unsigned j = 0; j < 3; j++) f.drop[kTageMaxTables] |= unsigned(h.bits[kIndHistLength - 1 - j]) << j;
+  return f;
+}
+
+unsigned tage_index(uint64_t start, unsigned index_fold) {
+  unsigned high = unsigned((start >> 7) ^ (start >> 14) ^ ((start >> 1 & 0xf) << 3) ^ index_fold) & 0x7f;
+  return high << 2 | unsigned(start >> 5 & 3);
+}
+
+unsigned tage_tag(uint64_t start, unsigned tag1_fold, unsigned tag2_fold) {
+  return unsigned((start >> 21) ^ ((start >> 1 & 0xf) << 5) ^ tag1_fold ^ (uint64_t(tag2_fold) << 1)) & 0x1ff;
+}
+
+unsigned ind_index(uint64_t start, unsigned ind_fold) { return tage_index(start, ind_fold); }
+
+unsigned ind_tag(uint64_t start) { return unsigned((start >> 21) ^ ((start >> 1 & 0xf) << 5)) & 0x1ff; }
+
+bool tage_hit(const TageMeta &meta, unsigned slot) {
+  return meta.slot[slot].valid && meta.slot[slot].tag == meta.tag;
+}
+
+Direction tage_direction(const Meta &meta, unsigned tables, unsigned slot) {
+  Direction d;
+  for (int t = int(std::min(tables, kTageMaxTables)) - 1; t >= 0; t--) {
+    if (!tage_hit(meta.tage[t], slot)) continue;
+    if (d.provider < 0) {
+      d.provider = t;
+    } else {
+      d.alternate = t;
+      break;
+    }
+  }
+  d.taken = d.provider >= 0 ? meta.tage[d.provider].slot[slot].ctr >= 4 : meta.ctr[slot] >= 2;
+  return d;
+}
+
+bool tage_equal(const TageEntry &a, const TageEntry &b) {
+  return a.valid == b.valid && a.tag == b.tag && a.ctr == b.ctr && a.u == b.u;
+}
+
+// tagged-table update of one executed cond slot
+void train_tage(const Block &b, unsigned tables, unsigned q, bool direction, Training &t) {
+  const Prediction &p = b.pred;
+  const Meta &m = b.meta;
+  Direction look = tage_direction(m, tables, q);
+  bool predicted = p.taken && p.taken_slot == q;
+  bool mispredicted = direction != predicted;
+
+  TageEntry next[kTageMaxTables];
+  bool role[kTageMaxTables] = {};
+  for (unsigned x = 0; x < tables; x++) next[x] = m.tage[x].slot[q];
+
+  auto step = [](unsigned value, bool up, unsigned top) { return up ? std::min(value + 1, top) : (value ? value - 1 : 0); };
+
+  if (look.provider >= 0) {
+    TageEntry &e = next[look.provider];
+    bool provider_taken = e.ctr >= 4;
+    bool alternate_taken = look.alternate >= 0 ? m.tage[look.alternate].slot[q].ctr >= 4 : m.ctr[q] >= 2;
+    role[look.provider] = true;
+    e.ctr = step(e.ctr, direction, 7);
+    if (provider_taken != alternate_taken) e.u = step(e.u, provider_taken == direction, 3);
+
+    if (m.tage[look.provider].slot[q].u == 0 && look.alternate >= 0) {
+      TageEntry &a = next[look.alternate];
+      role[look.alternate] = true;
+      a.ctr = step(a.ctr, direction, 7);
+    }
+  }
+
+  if (mispredicted) {
+    unsigned first = look.provider >= 0 ? unsigned(look.provider) + 1 : 0;
+    int chosen = -1;
+    for (unsigned x = first; x < tables && chosen < 0; x++)
+      if (!m.tage[x].slot[q].valid || m.tage[x].slot[q].u == 0) chosen = int(x);
+    if (chosen >= 0) {
+      TageEntry &e = next[chosen];
+      e.valid = true;
+      e.tag = m.tage[chosen].tag;
+      e.ctr = direction ? 4 : 3;
+      e.u = 0;
+      role[chosen] = true;
+    } else {
+      for (unsigned x = first; x < tables; x++) {
+        next[x].u = step(next[x].u, false, 3);
+        role[x] = true;
+      }
+    }
+  }
+
+  for (unsigned x = 0; x < tables; x++) {
+    if (!role[x]) continue;
+    next[x].valid = true;
+    if (tage_equal(next[x], m.tage[x].slot[q])) continue;
+    TageWrite w;
+    w.table = x;
+    w.slot = q;
+    w.index = m.tage[x].index;
+    w.entry = next[x];
+    t.tage.push_back(w);
+  }
+}
+
+Training train_block(const Block &b, unsigned tables) {
   Training t;
   const Prediction &p = b.pred;
   const Meta &m = b.meta;
@@ -547,12 +809,45 @@ Training train_block(const Block &b) {
       t.bim.we |= 1u << q;
     }
   }
+
+  // tagged tables, by the slot positions of the prediction
+  for (unsigned q = 0; q < 2; q++) {
+    const Slot &x = p.slot[q];
+    if (!x.valid || x.kind != kCond || int(x.end) > last) continue;
+    bool direction;
+    if (include && int(x.end) == last && r.kind == kCond)
+      direction = r.taken;
+    else
+      direction = !b.has_redirect && p.taken && p.taken_slot == q;
+    train_tage(b, tables, q, direction, t);
+  }
+
+  // indirect table
+  if (include && (r.kind == kInd || r.kind == kIcall) && last < int(b.limit)) {
+    IndEntry e;
+    e.valid = true;
+    e.tag = m.ind.tag;
+    e.target = r.br_target & kVaMask;
+    const IndEntry &old = m.ind.entry;
+    if (!(old.valid && old.tag == e.tag && (old.target & kVaMask) == e.target)) {
+      t.ind.we = true;
+      t.ind.index = m.ind.index;
+      t.ind.entry = e;
+    }
+  }
   return t;
 }
 
-void config(unsigned ftq_depth) {
+void config(unsigned ftq_depth, unsigned tage_tables) {
   Model &m = model();
   m.depth = std::max(1u, std::min(ftq_depth, 64u));
+  m.tables = std::max(4u, std::min(tage_tables, kTageMaxTables));
+}
+
+void s0_history(const History &h, const Folds &folds) {
+  Model &m = model();
+  m.s0_hist = h;
+  m.s0_folds = folds;
 }
 
 void boot(uint64_t addr) {
@@ -629,6 +924,14 @@ void redirect(uint64_t cycle, const Redirect &given) {
     if (r.kind == kRet) m.ras.pop();
   }
 
+  // history repair: not-taken bits of the cond slots before the named offset, then the named branch
+  m.hist = b.snap_hist;
+  for (unsigned q = 0; q < 2; q++)
+    if (b.pred.slot[q].valid && b.pred.slot[q].kind == kCond && b.pred.slot[q].end < r.offset) shift(m.hist, false);
+  if (r.include && r.kind == kCond) shift(m.hist, r.taken);
+  m.stats.repairs++;
+  if (r.cause == kMispredict) m.stats.mispredicts[r.kind & 7]++;
+
   m.chain_known = true;
   m.chain_start = r.target;
   m.halted = r.cause == kDebugHalt;
@@ -665,6 +968,8 @@ void s1(uint64_t cycle, unsigned idx, const Prediction &seen, const Meta &seen_m
   b.snap_top_known = m.ras.known[m.ras.ptr];
   check(cycle, idx, start, "s0_snap.ras_ptr", b.snap_ptr, m.seen_ptr[idx]);
   if (b.snap_top_known) check(cycle, idx, start, "s0_snap.ras_top", b.snap_top, m.seen_top[idx] & kVaMask);
+  b.snap_hist = m.hist;
+  check_history(m, cycle, idx, start, m.hist, m.seen_hist[idx], m.seen_folds[idx]);
   m.stats.snapshots++;
 
   // lookup
@@ -691,8 +996,19 @@ void s1(uint64_t cycle, unsigned idx, const Prediction &seen, const Meta &seen_m
       if (p.slot[q].valid && p.slot[q].kind == kCond)
         check(cycle, idx, start, "s1_meta.bim_ctr" + std::to_string(q), meta.ctr[q], seen_meta.ctr[q]);
   }
+  check(cycle, idx, start, "s1_pred.hist_cnt", p.hist_cnt, seen.hist_cnt);
+  check(cycle, idx, start, "s1_pred.hist_taken", p.hist_taken, seen.hist_taken);
+  check_tage_meta(m, cycle, idx, start, meta, seen_meta);
   m.context.clear();
   m.stats.predictions++;
+  for (unsigned q = 0; q < 2; q++) {
+    if (!p.slot[q].valid || p.slot[q].kind != kCond) continue;
+    m.stats.cond_slots++;
+    if (tage_direction(meta, m.tables, q).provider >= 0) m.stats.tagged_directions++;
+  }
+  if (p.taken && (p.slot[1].kind == kInd || p.slot[1].kind == kIcall) && p.taken_slot == 1 &&
+      meta.ind.entry.valid && meta.ind.entry.tag == meta.ind.tag)
+    m.stats.indirect_hits++;
 
   // return stack update by the taken slot
   if (p.taken) {
@@ -700,6 +1016,7 @@ void s1(uint64_t cycle, unsigned idx, const Prediction &seen, const Meta &seen_m
     if (kind == kCall || kind == kIcall) m.ras.push(start + 2 * (p.end + 1));
     if (kind == kRet) m.ras.pop();
   }
+  for (unsigned k = 0; k < p.hist_cnt; k++) shift(m.hist, k + 1 == p.hist_cnt && p.hist_taken);
   m.predicted[idx] = true;
   m.chain_known = true;
   m.chain_start = p.target;
@@ -712,6 +1029,7 @@ void s1(uint64_t cycle, unsigned idx, const Prediction &seen, const Meta &seen_m
     r.valid = true;
     r.open = true;
     r.main_btb = cycle_state(m, cycle).override;
+    r.tagged = p.slot[p.taken_slot].kind == kCond && tage_direction(meta, m.tables, p.taken_slot).provider >= 0;
     r.target = p.target;
     m.interval_open = true;
     m.open_idx = idx;
@@ -739,6 +1057,8 @@ void s0(uint64_t cycle, unsigned idx, uint64_t start, unsigned snap_ptr, uint64_
   m.seen_start[idx] = start & kVaMask;
   m.seen_ptr[idx] = snap_ptr;
   m.seen_top[idx] = snap_top;
+  m.seen_hist[idx] = m.s0_hist;
+  m.seen_folds[idx] = m.s0_folds;
   m.predicted[idx] = false;
   m.blocks[idx] = Block();
   m.awaiting_s1.push_back(idx);
@@ -768,7 +1088,7 @@ void train(uint64_t cycle, unsigned idx, uint64_t start) {
   w.land = cycle + 2;
   w.idx = idx;
   w.start = b.start;
-  w.t = train_block(b);
+  w.t = train_block(b, m.tables);
   if (!w.t.spec_error.empty()) fail(cycle, idx, b.start, "model", "defined counter", w.t.spec_error + " (spec gap)");
   if (!w.t.btb_we && !w.t.bim.we) m.stats.silent_trainings++;
   m.writes.push_back(w);
@@ -813,6 +1133,53 @@ void bim_write(uint64_t cycle, const BimWrite &seen) {
                                                  std::to_string(seen.index));
 }
 
+void tage_write(uint64_t cycle, const TageWrite &seen) {
+  Model &m = model();
+  std::string where = "table " + std::to_string(seen.table) + " slot " + std::to_string(seen.slot);
+  for (auto &w : m.writes) {
+    if (w.land != cycle) continue;
+    for (unsigned k = 0; k < w.t.tage.size(); k++) {
+      const TageWrite &x = w.t.tage[k];
+      if (x.table != seen.table || x.slot != seen.slot) continue;
+      w.tage_seen |= 1u << k;
+      std::string name = "tage_entry[" + std::to_string(x.table) + "][" + std::to_string(x.slot) + "]";
+      check(cycle, w.idx, w.start, "tage_idx[" + std::to_string(x.table) + "]", x.index, seen.index);
+      check(cycle, w.idx, w.start, name + ".tag", x.entry.tag, seen.entry.tag);
+      check(cycle, w.idx, w.start, name + ".ctr", x.entry.ctr, seen.entry.ctr);
+      check(cycle, w.idx, w.start, name + ".u", x.entry.u, seen.entry.u);
+      m.stats.tage_writes++;
+      cycle_state(m, cycle).write_bank = int(seen.index & 3);
+      return;
+    }
+    fail(cycle, w.idx, w.start, "tage_we", "no write to " + where, "write at index " + std::to_string(seen.index));
+    return;
+  }
+  fail(cycle, -1, 0, "tage_we", "no write", where + " index " + std::to_string(seen.index));
+}
+
+void ind_write(uint64_t cycle, const IndWrite &seen) {
+  Model &m = model();
+  for (auto &w : m.writes) {
+    if (w.land != cycle) continue;
+    if (!w.t.ind.we) break;
+    w.ind_seen = true;
+    check(cycle, w.idx, w.start, "ind_idx", w.t.ind.index, seen.index);
+    check(cycle, w.idx, w.start, "ind_entry.tag", w.t.ind.entry.tag, seen.entry.tag);
+    check(cycle, w.idx, w.start, "ind_entry.target", w.t.ind.entry.target & kVaMask, seen.entry.target & kVaMask);
+    m.stats.ind_writes++;
+    cycle_state(m, cycle).write_bank = int(seen.index & 3);
+    return;
+  }
+  fail(cycle, -1, 0, "ind_we", "no write", "write at index " + std::to_string(seen.index));
+}
+
+void successor_observed() { model().bubbles.successor_observed = true; }
+
+void successor_hit(uint64_t cycle) {
+  (void)cycle;
+  model().bubbles.successor_hits++;
+}
+
 void cycle_end(uint64_t cycle) {
   Model &m = model();
 
@@ -824,6 +1191,13 @@ void cycle_end(uint64_t cycle) {
                                                 std::to_string(w.t.btb.way), "no write");
     if (w.t.bim.we && !w.bim_seen)
       fail(cycle, w.idx, w.start, "bim_we", "write mask " + std::to_string(w.t.bim.we), "no write");
+    for (unsigned k = 0; k < w.t.tage.size(); k++)
+      if (!(w.tage_seen >> k & 1))
+        fail(cycle, w.idx, w.start,
+             "tage_we[" + std::to_string(w.t.tage[k].table) + "][" + std::to_string(w.t.tage[k].slot) + "]",
+             "write at index " + std::to_string(w.t.tage[k].index), "no write");
+    if (w.t.ind.we && !w.ind_seen)
+      fail(cycle, w.idx, w.start, "ind_we", "write at index " + std::to_string(w.t.ind.index), "no write");
   }
   apply_landed(m, cycle);
 }
@@ -852,6 +1226,8 @@ uint64_t next_start() { return model().chain_start; }
 
 unsigned ras_pointer() { return model().ras.ptr; }
 
+const History &history() { return model().hist; }
+
 uint64_t ras_entry(unsigned i) { return model().ras.entry[i % kRasEntries]; }
 
 const Block *last_trained() { return model().have_trained ? &model().trained : nullptr; }
@@ -877,12 +1253,28 @@ void pred_model_stats(FILE *out) {
   fprintf(out, "pred_model: training steps %" PRIu64 " (%" PRIu64 " without writes), btb writes checked %" PRIu64
                ", counter writes checked %" PRIu64 "\n",
           s.trainings, s.silent_trainings, s.btb_writes, s.bim_writes);
+  fprintf(out, "pred_model: histories checked %" PRIu64 " after %" PRIu64 " repairs, tagged writes checked %" PRIu64
+               ", indirect writes checked %" PRIu64 "\n",
+          s.histories, s.repairs, s.tage_writes, s.ind_writes);
+  fprintf(out, "pred_model: cond slots predicted %" PRIu64 " (%" PRIu64 " by a tagged table), indirect-table targets %" PRIu64
+               ", TAGE_TABLES %u\n",
+          s.cond_slots, s.tagged_directions, s.indirect_hits, pred_model::model().tables);
+}
+
+void pred_model_mispredicts(FILE *out, uint64_t committed) {
+  const pred_model::Stats &s = pred_model::model().stats;
+  auto mpki = [&](uint64_t n) { return committed ? 1000.0 * double(n) / double(committed) : 0.0; };
+  uint64_t direct = s.mispredicts[pred_model::kJump] + s.mispredicts[pred_model::kCall];
+  uint64_t indirect = s.mispredicts[pred_model::kInd] + s.mispredicts[pred_model::kIcall];
+  fprintf(out, "  by resolved kind       cond %.3f, jump and call %.3f, ind and icall %.3f, ret %.3f, none %.3f MPKI\n",
+          mpki(s.mispredicts[pred_model::kCond]), mpki(direct), mpki(indirect), mpki(s.mispredicts[pred_model::kRet]),
+          mpki(s.mispredicts[pred_model::kNone]));
 }
 
 // dpi entry points for nfe_pred_monitor
 extern "C" {
 
-void nfe_pred_dpi_config(uint32_t ftq_depth) { pred_model::config(ftq_depth); }
+void nfe_pred_dpi_config(uint32_t ftq_depth, uint32_t tage_tables) { pred_model::config(ftq_depth, tage_tables); }
 
 void nfe_pred_dpi_reset(uint64_t boot_addr) {
   pred_model::boot(boot_addr);
@@ -908,6 +1300,58 @@ void nfe_pred_dpi_redirect(uint64_t cycle, uint32_t cause, uint32_t idx, uint32_
   r.rvc = rvc;
   r.br_target = br_target;
   pred_model::redirect(cycle, r);
+}
+
+// history and tagged fields arrive in calls just before the s0 and s1 calls of the same cycle
+static unsigned stash_hist_cnt = 0;
+static bool stash_hist_taken = false;
+static pred_model::TageMeta stash_tage[pred_model::kTageMaxTables];
+static pred_model::IndMeta stash_ind;
+
+// fold word: I in bits 6:0, C in 15:7, D in 23:16; drop word: 3 bits per table, lowest j first
+void nfe_pred_dpi_s0_hist(uint32_t ptr, uint64_t h0, uint64_t h1, uint64_t h2, uint64_t h3, uint32_t f0, uint32_t f1,
+                          uint32_t f2, uint32_t f3, uint32_t f4, uint32_t f5, uint32_t f6, uint32_t f7,
+                          uint32_t ind_fold, uint32_t drop) {
+  pred_model::History h;
+  h.ptr = ptr;
+  const uint64_t words[4] = {h0, h1, h2, h3};
+  for (unsigned i = 0; i < pred_model::kHistLength; i++) h.bits[i] = words[i / 64] >> (i % 64) & 1;
+  pred_model::Folds f;
+  const uint32_t folds[8] = {f0, f1, f2, f3, f4, f5, f6, f7};
+  for (unsigned t = 0; t < pred_model::kTageMaxTables; t++) {
+    f.index[t] = folds[t] & 0x7f;
+    f.tag1[t] = folds[t] >> 7 & 0x1ff;
+    f.tag2[t] = folds[t] >> 16 & 0xff;
+  }
+  f.ind = ind_fold;
+  for (unsigned t = 0; t <= pred_model::kTageMaxTables; t++) f.drop[t] = drop >> (3 * t) & 7;
+  pred_model::s0_history(h, f);
+}
+
+// table word: idx in bits 8:0, tag in 17:9, then per slot from bit 18 + 15 s: v, tag (9), ctr (3), u (2)
+void nfe_pred_dpi_s1_tage(uint32_t hist_cnt, uint8_t hist_taken, uint64_t t0, uint64_t t1, uint64_t t2, uint64_t t3,
+                          uint64_t t4, uint64_t t5, uint64_t t6, uint64_t t7, uint32_t ind_idx, uint32_t ind_tag,
+                          uint8_t ind_v, uint32_t ind_entry_tag, uint64_t ind_target) {
+  stash_hist_cnt = hist_cnt;
+  stash_hist_taken = hist_taken;
+  const uint64_t words[8] = {t0, t1, t2, t3, t4, t5, t6, t7};
+  for (unsigned t = 0; t < pred_model::kTageMaxTables; t++) {
+    pred_model::TageMeta &x = stash_tage[t];
+    x.index = words[t] & 0x1ff;
+    x.tag = words[t] >> 9 & 0x1ff;
+    for (unsigned q = 0; q < 2; q++) {
+      unsigned base = 18 + 15 * q;
+      x.slot[q].valid = words[t] >> base & 1;
+      x.slot[q].tag = words[t] >> (base + 1) & 0x1ff;
+      x.slot[q].ctr = words[t] >> (base + 10) & 7;
+      x.slot[q].u = words[t] >> (base + 13) & 3;
+    }
+  }
+  stash_ind.index = ind_idx;
+  stash_ind.tag = ind_tag;
+  stash_ind.entry.valid = ind_v;
+  stash_ind.entry.tag = ind_entry_tag;
+  stash_ind.entry.target = ind_target;
 }
 
 static pred_model::Slot make_slot(uint8_t v, uint32_t kind, uint32_t end, uint64_t target) {
@@ -942,6 +1386,10 @@ void nfe_pred_dpi_s1(uint64_t cycle, uint32_t idx, uint32_t end, uint8_t taken, 
   m.entry.slot[1] = make_slot(e1_v, e1_kind, e1_end, e1_target);
   m.ctr[0] = ctr0;
   m.ctr[1] = ctr1;
+  p.hist_cnt = stash_hist_cnt;
+  p.hist_taken = stash_hist_taken;
+  for (unsigned t = 0; t < pred_model::kTageMaxTables; t++) m.tage[t] = stash_tage[t];
+  m.ind = stash_ind;
   pred_model::s1(cycle, idx, p, m);
 }
 
@@ -973,6 +1421,33 @@ void nfe_pred_dpi_bim_write(uint64_t cycle, uint32_t we, uint32_t index, uint32_
   w.ctr[1] = ctr1;
   pred_model::bim_write(cycle, w);
 }
+
+void nfe_pred_dpi_tage_write(uint64_t cycle, uint32_t table, uint32_t slot, uint32_t idx, uint32_t tag, uint32_t ctr,
+                             uint32_t u) {
+  pred_model::TageWrite w;
+  w.table = table;
+  w.slot = slot;
+  w.index = idx;
+  w.entry.valid = true;
+  w.entry.tag = tag;
+  w.entry.ctr = ctr;
+  w.entry.u = u;
+  pred_model::tage_write(cycle, w);
+}
+
+void nfe_pred_dpi_ind_write(uint64_t cycle, uint32_t idx, uint32_t tag, uint64_t target) {
+  pred_model::IndWrite w;
+  w.we = true;
+  w.index = idx;
+  w.entry.valid = true;
+  w.entry.tag = tag;
+  w.entry.target = target;
+  pred_model::ind_write(cycle, w);
+}
+
+void nfe_pred_dpi_successor_observed() { pred_model::successor_observed(); }
+
+void nfe_pred_dpi_successor_hit(uint64_t cycle) { pred_model::successor_hit(cycle); }
 
 void nfe_pred_dpi_cycle_end(uint64_t cycle) { pred_model::cycle_end(cycle); }
 }

@@ -149,6 +149,7 @@ int main(int argc, char **argv) {
       }
       if (!halted && live.size() + released.size() < depth - 1 && rng.chance(85)) {
         unsigned ptr = ras_pointer();
+        s0_history(history(), folds_of(history(), 6));
         s0(cycle, write_idx, next_start(), ptr, ras_entry(ptr), false);
         live.push_back(Live{write_idx, next_start(), false, Prediction()});
         write_idx = (write_idx + 1) % depth;
@@ -166,6 +167,8 @@ int main(int argc, char **argv) {
     if (preview_write(cycle, t)) {
       if (t.btb_we) btb_write(cycle, t.btb);
       if (t.bim.we) bim_write(cycle, t.bim);
+      for (const TageWrite &w : t.tage) tage_write(cycle, w);
+      if (t.ind.we) ind_write(cycle, t.ind);
     }
     cycle_end(cycle);
   }

@@ -72,9 +72,11 @@ static void test_limits() {
   EXPECT(block_limit(0x80000000) == 16);
   EXPECT(block_limit(0x80000fe4) == 14);
   EXPECT(block_limit(0x80000ffe) == 1);
-  EXPECT(btb_set(0x80000100) == 0x80);
+  EXPECT(btb_set(0x80000100) == 0x08);
   EXPECT(btb_tag(0x80000100) == 0);
-  EXPECT(btb_tag(0x80123800) == 0x247);
+  EXPECT(btb_tag(0x80123800) == 0x240);
+  EXPECT(btb_set(0x80000106) == (0x08 ^ (3 << 6)));
+  EXPECT(bim_index(0x80000106) == (0x08 ^ (3 << 8)));
   EXPECT(bim_index(0x80001ffe) == 0xfff);
 }
 
@@ -84,14 +86,14 @@ static void test_allocate_cond() {
   mispredict(b, 4, kCond, true, false, 0x80000040);
   Training t = train_block(b);
   EXPECT(t.btb_we);
-  EXPECT(t.btb.set == 0x80);
+  EXPECT(t.btb.set == 0x08);
   EXPECT(t.btb.way == 0);
   EXPECT(t.btb.entry.tag == 0);
   EXPECT(t.btb.entry.ft == 16);
   EXPECT(t.btb.entry.slot[0].valid && t.btb.entry.slot[0].kind == kCond);
   EXPECT(t.btb.entry.slot[0].end == 5 && t.btb.entry.slot[0].target == 0x80000040);
   EXPECT(!t.btb.entry.slot[1].valid);
-  EXPECT(t.bim.we == 1 && t.bim.ctr[0] == 2 && t.bim.index == 0x80);
+  EXPECT(t.bim.we == 1 && t.bim.ctr[0] == 2 && t.bim.index == 0x08);
 
   // a not-taken cond branch on a miss inserts nothing and writes nothing
   Block n = miss_block(0x80000100);
@@ -99,8 +101,8 @@ static void test_allocate_cond() {
   Training u = train_block(n);
   EXPECT(!u.btb_we && u.bim.we == 0);
 
-  // every way valid: the way comes from S[12:11]
-  Block f = miss_block(0x80001900);
+  // every way valid: the way comes from S[16:15]
+  Block f = miss_block(0x80019900);
   f.meta.set_valid = 0xf;
   mispredict(f, 0, kJump, true, true, 0x80000000);
   Training v = train_block(f);
@@ -228,6 +230,23 @@ static void test_clear() {
   EXPECT(!u.btb_we && u.bim.we == 1 && u.bim.ctr[0] == 3);
 }
 
+// s0 write with the model's own history, and metadata with the tagged and indirect reads of a cold table
+static void s0h(uint64_t cycle, unsigned idx, uint64_t start, unsigned ptr, uint64_t top) {
+  s0_history(history(), folds_of(history(), 6));
+  s0(cycle, idx, start, ptr, top, false);
+}
+
+static Meta cold(Meta m, uint64_t start) {
+  Folds f = folds_of(history(), 6);
+  for (unsigned t = 0; t < 6; t++) {
+    m.tage[t].index = tage_index(start, f.index[t]);
+    m.tage[t].tag = tage_tag(start, f.tag1[t], f.tag2[t]);
+  }
+  m.ind.index = ind_index(start, f.ind);
+  m.ind.tag = ind_tag(start);
+  return m;
+}
+
 // 40 nested calls wrap the 32-entry stack, a redirect repairs from the snapshot
 static void test_ras_overflow() {
   const uint64_t f = 0x80001000;
@@ -240,13 +259,13 @@ static void test_ras_overflow() {
   auto end = [&]() { cycle_end(cycle++); };
 
   // cold miss, then the back end reports the call
-  s0(cycle, 0, f, 0, 0, false);
+  s0h(cycle, 0, f, 0, 0);
   end();
   Prediction p;
   p.end = 15;
   p.target = f + 32;
   Meta m;
-  s1(cycle, 0, p, m);
+  s1(cycle, 0, p, cold(m, f));
   end();
   Redirect r;
   r.cause = kMispredict;
@@ -288,9 +307,9 @@ static void test_ras_overflow() {
   hit.set_valid = 1;
   hit.entry = w.entry;
   for (unsigned n = 1; n <= 40; n++) {
-    s0(cycle, n, f, n % 32, f + 4, false);
+    s0h(cycle, n, f, n % 32, f + 4);
     end();
-    s1(cycle, n, call, hit);
+    s1(cycle, n, call, cold(hit, f));
   }
   end();
   EXPECT(ras_pointer() == 41 % 32);
@@ -300,9 +319,9 @@ static void test_ras_overflow() {
   redirect(cycle, r);
   end();
   EXPECT(ras_pointer() == 11);
-  s0(cycle, 11, f, 11, f + 4, false);
+  s0h(cycle, 11, f, 11, f + 4);
   end();
-  s1(cycle, 11, call, hit);
+  s1(cycle, 11, call, cold(hit, f));
   end();
   EXPECT(ras_pointer() == 12);
 
@@ -318,12 +337,12 @@ static void test_ras_overflow() {
   EXPECT(pred_model_ok());
 
   // a wrong snapshot is reported
-  s0(cycle, 12, 0x80000004, 3, 0, false);
+  s0h(cycle, 12, 0x80000004, 3, 0);
   end();
   Prediction miss;
   miss.end = 15;
   miss.target = 0x80000004 + 32;
-  s1(cycle, 12, miss, m);
+  s1(cycle, 12, miss, cold(m, 0x80000004));
   EXPECT(!pred_model_ok());
   printf("expected mismatch: %s\n", pred_model_error().c_str());
 }
