@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cinttypes>
+#include <cstdlib>
 #include <deque>
 #include <sstream>
 #include <vector>
@@ -32,6 +33,7 @@ struct PendingWrite {
   bool bim_seen = false;
   unsigned tage_seen = 0;
   bool ind_seen = false;
+  std::string context;
 };
 
 struct Stats {
@@ -207,6 +209,8 @@ std::string describe(const Prediction &p, const Meta &meta) {
   for (unsigned q = 0; q < 2; q++) {
     Direction d = tage_direction(meta, model().tables, q);
     s << " | slot" << q << " provider " << d.provider << " alternate " << d.alternate;
+    if (d.provider >= 0)
+      s << " (ctr " << meta.tage[d.provider].slot[q].ctr << " u " << meta.tage[d.provider].slot[q].u << ")";
   }
   s << " | ind idx " << meta.ind.index << " tag " << meta.ind.tag << " v " << meta.ind.entry.valid;
   return s.str();
@@ -1089,6 +1093,11 @@ void train(uint64_t cycle, unsigned idx, uint64_t start) {
   w.idx = idx;
   w.start = b.start;
   w.t = train_block(b, m.tables);
+  w.context = describe(b.pred, b.meta);
+  if (b.has_redirect)
+    w.context += " | redirect cause " + std::to_string(b.redirect.cause) + " offset " + std::to_string(b.redirect.offset) +
+                 " include " + std::to_string(b.redirect.include) + " kind " + std::to_string(b.redirect.kind) +
+                 " taken " + std::to_string(b.redirect.taken);
   if (!w.t.spec_error.empty()) fail(cycle, idx, b.start, "model", "defined counter", w.t.spec_error + " (spec gap)");
   if (!w.t.btb_we && !w.t.bim.we) m.stats.silent_trainings++;
   m.writes.push_back(w);
@@ -1133,11 +1142,24 @@ void bim_write(uint64_t cycle, const BimWrite &seen) {
                                                  std::to_string(seen.index));
 }
 
+// NFE_PRED_TRACE=1 prints every tagged and indirect write the design makes
+bool trace_writes() {
+  static const bool on = [] {
+    const char *value = std::getenv("NFE_PRED_TRACE");
+    return value && *value && *value != '0';
+  }();
+  return on;
+}
+
 void tage_write(uint64_t cycle, const TageWrite &seen) {
   Model &m = model();
+  if (trace_writes())
+    printf("pred_trace: cycle %" PRIu64 " tage write table %u slot %u idx %u tag %u ctr %u u %u\n", cycle, seen.table,
+           seen.slot, seen.index, seen.entry.tag, seen.entry.ctr, seen.entry.u);
   std::string where = "table " + std::to_string(seen.table) + " slot " + std::to_string(seen.slot);
   for (auto &w : m.writes) {
     if (w.land != cycle) continue;
+    m.context = w.context;
     for (unsigned k = 0; k < w.t.tage.size(); k++) {
       const TageWrite &x = w.t.tage[k];
       if (x.table != seen.table || x.slot != seen.slot) continue;
@@ -1149,6 +1171,7 @@ void tage_write(uint64_t cycle, const TageWrite &seen) {
       check(cycle, w.idx, w.start, name + ".u", x.entry.u, seen.entry.u);
       m.stats.tage_writes++;
       cycle_state(m, cycle).write_bank = int(seen.index & 3);
+      m.context.clear();
       return;
     }
     fail(cycle, w.idx, w.start, "tage_we", "no write to " + where, "write at index " + std::to_string(seen.index));
@@ -1159,6 +1182,9 @@ void tage_write(uint64_t cycle, const TageWrite &seen) {
 
 void ind_write(uint64_t cycle, const IndWrite &seen) {
   Model &m = model();
+  if (trace_writes())
+    printf("pred_trace: cycle %" PRIu64 " indirect write idx %u tag %u target 0x%" PRIx64 "\n", cycle, seen.index,
+           seen.entry.tag, seen.entry.target);
   for (auto &w : m.writes) {
     if (w.land != cycle) continue;
     if (!w.t.ind.we) break;
@@ -1186,6 +1212,7 @@ void cycle_end(uint64_t cycle) {
   classify_cycle(m, cycle);
   for (auto &w : m.writes) {
     if (w.land != cycle) continue;
+    m.context = w.context;
     if (w.t.btb_we && !w.btb_seen)
       fail(cycle, w.idx, w.start, "btb_we", "write to set " + std::to_string(w.t.btb.set) + " way " +
                                                 std::to_string(w.t.btb.way), "no write");
@@ -1198,6 +1225,7 @@ void cycle_end(uint64_t cycle) {
              "write at index " + std::to_string(w.t.tage[k].index), "no write");
     if (w.t.ind.we && !w.ind_seen)
       fail(cycle, w.idx, w.start, "ind_we", "write at index " + std::to_string(w.t.ind.index), "no write");
+    m.context.clear();
   }
   apply_landed(m, cycle);
 }
