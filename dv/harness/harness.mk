@@ -33,3 +33,15 @@ all: harness-cases
 $(OBJ)/cases/%.elf: dv/tests/cases/%.S dv/tests/cases/link.ld
 	@mkdir -p $(@D)
 	$(RISCV_GCC) $(CASE_CFLAGS) $< -o $@
+
+# reference-model unit tests, built with the host compiler only
+PRED_MODEL_TESTS := pred_model_test pred_model_tage_test pred_model_fuzz
+
+.PHONY: pred-model-tests
+pred-model-tests:
+	@mkdir -p $(BUILD)/pred_model
+	@status=0; for test in $(PRED_MODEL_TESTS); do \
+	  $(CXX) -std=c++17 -O1 -I$(HARNESS_DIR) $(HARNESS_DIR)/tests/$$test.cpp $(HARNESS_DIR)/pred_model.cpp \
+	    -o $(BUILD)/pred_model/$$test && $(BUILD)/pred_model/$$test > $(BUILD)/pred_model/$$test.log 2>&1 \
+	    && echo "$$test: PASS" || { echo "$$test: FAIL (see $(BUILD)/pred_model/$$test.log)"; status=1; }; \
+	done; exit $$status
