@@ -322,7 +322,8 @@ int main(int argc, char **argv) {
     std::printf("  s0 idle cycles without a cause %llu, lookups launched beside a write to their bank %llu\n",
                 (unsigned long long)b.idle_without_cause, (unsigned long long)b.same_bank_launches);
     if (b.successor_observed)
-      std::printf("successor-table hits     %llu\n", (unsigned long long)b.successor_hits);
+      std::printf("successor-table hits     %llu (cycles in which s0 wrote a block from the successor table)\n",
+                  (unsigned long long)b.successor_hits);
     else
       std::printf("successor-table hits     n/a (no observation signal in this build)\n");
   } else {
