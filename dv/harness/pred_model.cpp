@@ -48,6 +48,8 @@ struct Stats {
   uint64_t silent_trainings = 0;
   uint64_t histories = 0;
   uint64_t repairs = 0;
+  uint64_t longest_discard = 0;
+  uint64_t longest_history = 0;
   uint64_t cond_slots = 0;
   uint64_t tagged_directions = 0;
   uint64_t indirect_hits = 0;
@@ -106,6 +108,7 @@ struct Model {
   unsigned commit_ptr = 0;
   unsigned write_ptr = 0;
   unsigned inflight = 0;
+  unsigned inflight_before_cut = 0;
   std::deque<unsigned> awaiting_s1;
   std::deque<Block> released;
   std::deque<PendingWrite> writes;
@@ -913,7 +916,9 @@ void redirect(uint64_t cycle, const Redirect &given) {
   b.redirect = r;
 
   // cut the ring after the named entry
-  m.inflight = released ? 0 : (r.idx + m.depth - m.commit_ptr) % m.depth + 1;
+  unsigned kept = released ? 0 : (r.idx + m.depth - m.commit_ptr) % m.depth + 1;
+  m.inflight_before_cut = m.inflight > kept ? m.inflight - kept : 0;
+  m.inflight = kept;
   m.write_ptr = (r.idx + 1) % m.depth;
   for (unsigned idx : m.awaiting_s1) m.predicted[idx] = false;
   m.awaiting_s1.clear();
@@ -929,6 +934,10 @@ void redirect(uint64_t cycle, const Redirect &given) {
   }
 
   // history repair: not-taken bits of the cond slots before the named offset, then the named branch
+  unsigned discarded = released ? 0 : unsigned(m.inflight_before_cut);
+  m.stats.longest_discard = std::max<uint64_t>(m.stats.longest_discard, discarded);
+  m.stats.longest_history =
+      std::max<uint64_t>(m.stats.longest_history, (m.hist.ptr + kHistBuffer - b.snap_hist.ptr) % kHistBuffer);
   m.hist = b.snap_hist;
   for (unsigned q = 0; q < 2; q++)
     if (b.pred.slot[q].valid && b.pred.slot[q].kind == kCond && b.pred.slot[q].end < r.offset) shift(m.hist, false);
@@ -1284,6 +1293,8 @@ void pred_model_stats(FILE *out) {
   fprintf(out, "pred_model: histories checked %" PRIu64 " after %" PRIu64 " repairs, tagged writes checked %" PRIu64
                ", indirect writes checked %" PRIu64 "\n",
           s.histories, s.repairs, s.tage_writes, s.ind_writes);
+  fprintf(out, "pred_model: longest repair discarded %" PRIu64 " written blocks and %" PRIu64 " history bits\n",
+          s.longest_discard, s.longest_history);
   fprintf(out, "pred_model: cond slots predicted %" PRIu64 " (%" PRIu64 " by a tagged table), indirect-table targets %" PRIu64
                ", TAGE_TABLES %u\n",
           s.cond_slots, s.tagged_directions, s.indirect_hits, pred_model::model().tables);
