@@ -603,11 +603,9 @@ bool tage_equal(const TageEntry &a, const TageEntry &b) {
 
 // tagged-table update of one executed cond slot
 void train_tage(const Block &b, unsigned tables, unsigned q, bool direction, Training &t) {
-  const Prediction &p = b.pred;
   const Meta &m = b.meta;
   Direction look = tage_direction(m, tables, q);
-  bool predicted = p.taken && p.taken_slot == q;
-  bool mispredicted = direction != predicted;
+  bool mispredicted = direction != look.taken;
 
   TageEntry next[kTageMaxTables];
   bool role[kTageMaxTables] = {};
