@@ -138,6 +138,15 @@ struct Model {
   Stats stats;
 };
 
+// NFE_PRED_TRACE=1 prints every final prediction and every tagged and indirect write
+bool trace_writes() {
+  static const bool on = [] {
+    const char *value = std::getenv("NFE_PRED_TRACE");
+    return value && *value && *value != '0';
+  }();
+  return on;
+}
+
 Model &model() {
   static Model m;
   return m;
@@ -1010,6 +1019,7 @@ void s1(uint64_t cycle, unsigned idx, const Prediction &seen, const Meta &seen_m
   check(cycle, idx, start, "s1_pred.hist_cnt", p.hist_cnt, seen.hist_cnt);
   check(cycle, idx, start, "s1_pred.hist_taken", p.hist_taken, seen.hist_taken);
   check_tage_meta(m, cycle, idx, start, meta, seen_meta);
+  if (trace_writes()) printf("pred_trace: cycle %" PRIu64 " ftq %u start 0x%" PRIx64 " %s\n", cycle, idx, start, m.context.c_str());
   m.context.clear();
   m.stats.predictions++;
   for (unsigned q = 0; q < 2; q++) {
@@ -1115,6 +1125,10 @@ void train(uint64_t cycle, unsigned idx, uint64_t start) {
 
 void btb_write(uint64_t cycle, const BtbWrite &seen) {
   Model &m = model();
+  if (trace_writes())
+    printf("pred_trace: cycle %" PRIu64 " btb write set %u way %u tag 0x%x ft %u slot0 %u/%u/%u slot1 %u/%u/%u\n", cycle,
+           seen.set, seen.way, seen.entry.tag, seen.entry.ft, seen.entry.slot[0].valid, seen.entry.slot[0].kind,
+           seen.entry.slot[0].end, seen.entry.slot[1].valid, seen.entry.slot[1].kind, seen.entry.slot[1].end);
   for (auto &w : m.writes) {
     if (w.land != cycle) continue;
     if (!w.t.btb_we) break;
@@ -1147,15 +1161,6 @@ void bim_write(uint64_t cycle, const BimWrite &seen) {
   }
   fail(cycle, -1, 0, "bim_we", "no write", "write mask " + std::to_string(seen.we) + " index " +
                                                  std::to_string(seen.index));
-}
-
-// NFE_PRED_TRACE=1 prints every tagged and indirect write the design makes
-bool trace_writes() {
-  static const bool on = [] {
-    const char *value = std::getenv("NFE_PRED_TRACE");
-    return value && *value && *value != '0';
-  }();
-  return on;
 }
 
 void tage_write(uint64_t cycle, const TageWrite &seen) {
