@@ -924,7 +924,7 @@ void redirect(uint64_t cycle, const Redirect &given) {
 
   // cut the ring after the named entry
   unsigned kept = released ? 0 : (r.idx + m.depth - m.commit_ptr) % m.depth + 1;
-  m.inflight_before_cut = m.inflight > kept ? m.inflight - kept : 0;
+  m.inflight_before_cut = released ? m.inflight : m.inflight > kept ? m.inflight - kept : 0;
   m.inflight = kept;
   m.write_ptr = (r.idx + 1) % m.depth;
   for (unsigned idx : m.awaiting_s1) m.predicted[idx] = false;
@@ -941,7 +941,7 @@ void redirect(uint64_t cycle, const Redirect &given) {
   }
 
   // history repair: not-taken bits of the cond slots before the named offset, then the named branch
-  unsigned discarded = released ? 0 : unsigned(m.inflight_before_cut);
+  unsigned discarded = m.inflight_before_cut;
   m.stats.longest_discard = std::max<uint64_t>(m.stats.longest_discard, discarded);
   m.stats.longest_history =
       std::max<uint64_t>(m.stats.longest_history, (m.hist.ptr + kHistBuffer - b.snap_hist.ptr) % kHistBuffer);
