@@ -138,7 +138,7 @@ struct Model {
   Stats stats;
 };
 
-// NFE_PRED_TRACE=1 prints every final prediction and every tagged and indirect write
+// NFE_PRED_TRACE=1 prints every final prediction and every BTB, tagged and indirect write
 bool trace_writes() {
   static const bool on = [] {
     const char *value = std::getenv("NFE_PRED_TRACE");
@@ -359,9 +359,7 @@ void check_history(Model &m, uint64_t cycle, unsigned idx, uint64_t start, const
   m.stats.histories++;
 }
 
-void check_tage_meta(Model &m, uint64_t cycle, unsigned idx, uint64_t start, const Meta &expected,
-                     const Meta &seen) {
-  (void)m;
+void check_tage_meta(uint64_t cycle, unsigned idx, uint64_t start, const Meta &expected, const Meta &seen) {
   for (unsigned t = 0; t < kTageMaxTables; t++) {
     std::string name = "s1_meta.tage[" + std::to_string(t) + "]";
     check(cycle, idx, start, name + ".idx", expected.tage[t].index, seen.tage[t].index);
@@ -1018,7 +1016,7 @@ void s1(uint64_t cycle, unsigned idx, const Prediction &seen, const Meta &seen_m
   }
   check(cycle, idx, start, "s1_pred.hist_cnt", p.hist_cnt, seen.hist_cnt);
   check(cycle, idx, start, "s1_pred.hist_taken", p.hist_taken, seen.hist_taken);
-  check_tage_meta(m, cycle, idx, start, meta, seen_meta);
+  check_tage_meta(cycle, idx, start, meta, seen_meta);
   if (trace_writes()) printf("pred_trace: cycle %" PRIu64 " ftq %u start 0x%" PRIx64 " %s\n", cycle, idx, start, m.context.c_str());
   m.context.clear();
   m.stats.predictions++;
