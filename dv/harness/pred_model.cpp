@@ -49,6 +49,8 @@ struct Stats {
   uint64_t histories = 0;
   uint64_t repairs = 0;
   uint64_t longest_discard = 0;
+  uint64_t allocations = 0;
+  uint64_t decrements = 0;
   uint64_t longest_history = 0;
   uint64_t cond_slots = 0;
   uint64_t tagged_directions = 0;
@@ -647,7 +649,9 @@ void train_tage(const Block &b, unsigned tables, unsigned q, bool direction, Tra
       e.ctr = direction ? 4 : 3;
       e.u = 0;
       role[chosen] = true;
-    } else {
+      t.allocations++;
+    } else if (first < tables) {
+      t.decrements++;
       for (unsigned x = first; x < tables; x++) {
         next[x].u = step(next[x].u, false, 3);
         role[x] = true;
@@ -1115,6 +1119,8 @@ void train(uint64_t cycle, unsigned idx, uint64_t start) {
                  " taken " + std::to_string(b.redirect.taken);
   if (!w.t.spec_error.empty()) fail(cycle, idx, b.start, "model", "defined counter", w.t.spec_error + " (spec gap)");
   if (!w.t.btb_we && !w.t.bim.we) m.stats.silent_trainings++;
+  m.stats.allocations += w.t.allocations;
+  m.stats.decrements += w.t.decrements;
   m.writes.push_back(w);
   m.trained = b;
   m.have_trained = true;
@@ -1296,6 +1302,8 @@ void pred_model_stats(FILE *out) {
           s.histories, s.repairs, s.tage_writes, s.ind_writes);
   fprintf(out, "pred_model: longest repair discarded %" PRIu64 " written blocks and %" PRIu64 " history bits\n",
           s.longest_discard, s.longest_history);
+  fprintf(out, "pred_model: tagged allocations %" PRIu64 ", mispredicts with every candidate useful %" PRIu64 "\n",
+          s.allocations, s.decrements);
   fprintf(out, "pred_model: cond slots predicted %" PRIu64 " (%" PRIu64 " by a tagged table), indirect-table targets %" PRIu64
                ", TAGE_TABLES %u\n",
           s.cond_slots, s.tagged_directions, s.indirect_hits, pred_model::model().tables);

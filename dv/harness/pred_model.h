@@ -204,6 +204,8 @@ struct Training {
   BimWrite bim;
   std::vector<TageWrite> tage;
   IndWrite ind;
+  unsigned allocations = 0;
+  unsigned decrements = 0;
   std::string spec_error;
 };
 

@@ -213,7 +213,7 @@ static void test_provider_alternate_allocate() {
   const TageWrite *n = find(t, 4, 0);
   EXPECT(n && n->entry.tag == b.meta.tage[4].tag && n->entry.ctr == 3 && n->entry.u == 0);
   EXPECT(!find(t, 3, 0) && !find(t, 5, 0) && !find(t, 1, 0));
-  EXPECT(t.tage.size() == 3);
+  EXPECT(t.tage.size() == 3 && t.allocations == 1);
 }
 
 // every candidate above the provider is useful: each loses one u step, nothing is allocated
@@ -234,12 +234,12 @@ static void test_decrement() {
   const TageWrite *y = find(t, 5, 0);
   EXPECT(x && x->entry.u == 0 && x->entry.ctr == 0 && x->entry.tag == (tag ^ 1));
   EXPECT(y && y->entry.u == 2 && y->entry.ctr == 7);
-  EXPECT(t.tage.size() == 3);
+  EXPECT(t.tage.size() == 3 && t.decrements == 1 && t.allocations == 0);
 
   // with four tables, T3 is the last one and there is no candidate at all
   Block c = b;
   Training u = train_block(c, 4);
-  EXPECT(u.tage.size() == 1 && find(u, 3, 0));
+  EXPECT(u.tage.size() == 1 && find(u, 3, 0) && u.decrements == 0);
 }
 
 // a correct, saturated provider writes nothing
