@@ -10,9 +10,7 @@ module nfe_pred_monitor
     input logic [COMMIT_W-1:0] commit_valid_i,
     input logic [COMMIT_W-1:0][FTQ_IDX_W-1:0] commit_ftq_idx_i,
     input logic [COMMIT_W-1:0] commit_last_i,
-`ifdef NFE_SUCCESSOR_HINT
     input logic succ_used_i,
-`endif
     nfe_bpu_ftq_if bpu_ftq,
     nfe_redirect_if redirect,
     nfe_ftq_ctrl_if ftq_ctrl,
@@ -235,9 +233,7 @@ module nfe_pred_monitor
 
   initial begin
     nfe_pred_dpi_config(FTQ_DEPTH, TAGE_TABLES);
-`ifdef NFE_SUCCESSOR_HINT
     nfe_pred_dpi_successor_observed();
-`endif
   end
 
   always @(posedge clk_i) begin
@@ -322,12 +318,10 @@ module nfe_pred_monitor
                                64'(train.ind_entry.target));
       end
 
-      // successor-table hint, in builds whose nfe_bpu has s0_succ_used (+define+NFE_SUCCESSOR_HINT)
-`ifdef NFE_SUCCESSOR_HINT
+      // successor-table hint, a performance count only
       if (succ_used_i) begin
         nfe_pred_dpi_successor_hit(cycle);
       end
-`endif
 
       nfe_pred_dpi_cycle_end(cycle);
       cycle <= cycle + 1;
@@ -346,9 +340,7 @@ bind nfe_top nfe_pred_monitor #(
     .commit_valid_i(commit_valid_i),
     .commit_ftq_idx_i(commit_ftq_idx_i),
     .commit_last_i(commit_last_i),
-`ifdef NFE_SUCCESSOR_HINT
     .succ_used_i(u_bpu.s0_succ_used),
-`endif
     .bpu_ftq(u_bpu_ftq_if),
     .redirect(u_redirect_if),
     .ftq_ctrl(u_ftq_ctrl_if),
