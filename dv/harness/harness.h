@@ -118,6 +118,7 @@ struct Options {
   double expect_delivery = 0;
   double expect_hit_rate = 0;
   unsigned uoc_parity_flips = 0;
+  double upc_target = 0;
   bool quiet = false;
   std::string work_dir;
 };

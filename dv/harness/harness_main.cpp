@@ -24,6 +24,7 @@ bool pred_model_ok() __attribute__((weak));
 std::string pred_model_error() __attribute__((weak));
 void pred_model_stats(FILE *out) __attribute__((weak));
 PredictionBubbles pred_model_bubbles() __attribute__((weak));
+void pred_model_mispredicts(FILE *out, uint64_t committed) __attribute__((weak));
 
 namespace {
 
@@ -34,7 +35,7 @@ void usage() {
   std::fprintf(stderr,
                "usage: nfe_harness (--elf FILE | --random N) [--seed S] [--resolve A:B] [--ready P]\n"
                "                   [--max-cycles C] [--interrupts N] [--debug-halts N] [--axi-errors N]\n"
-               "                   [--reset-at C1,C2,...] [--parity-flips N] [--quiet]\n"
+               "                   [--reset-at C1,C2,...] [--parity-flips N] [--upc-target X] [--quiet]\n"
                "                   [--fill-at-redirect] [--uoc-parity-flips N] [--expect-delivery UOPS]\n"
                "                   [--expect-hit-rate PERCENT]\n");
 }
@@ -80,6 +81,8 @@ bool parse_options(int argc, char **argv, Options &options) {
       options.expect_delivery = std::strtod(value.c_str(), nullptr);
     else if (name == "--expect-hit-rate")
       options.expect_hit_rate = std::strtod(value.c_str(), nullptr);
+    else if (name == "--upc-target")
+      options.upc_target = std::strtod(value.c_str(), nullptr);
     else if (name == "--resolve") {
       unsigned low = 0, high = 0;
       if (std::sscanf(value.c_str(), "%u:%u", &low, &high) != 2 || low > high) return false;
@@ -345,6 +348,9 @@ int main(int argc, char **argv) {
   std::printf("committed instructions   %llu\n", (unsigned long long)stats.committed);
   std::printf("micro-ops per cycle      %.3f (%llu correct-path micro-ops, %llu fused)\n",
               ratio(stats.uops, stats.cycles), (unsigned long long)stats.uops, (unsigned long long)stats.fused);
+  if (options.upc_target > 0)
+    std::printf("  target at least %.1f micro-ops per cycle, printed for comparison and not a pass criterion\n",
+                options.upc_target);
   std::printf("bubbles per taken branch %.3f (%llu taken transfers predicted right)\n",
               ratio(stats.taken_bubbles, stats.taken_branches), (unsigned long long)stats.taken_branches);
   std::printf("  counted as cycles with uop_ready_i high and no micro-op presented, between the delivery of a\n"
@@ -357,6 +363,11 @@ int main(int argc, char **argv) {
                 (unsigned long long)b.micro_max, (unsigned long long)b.main_taken,
                 ratio(b.main_bubbles, b.main_taken), (unsigned long long)b.main_max);
     std::printf("  counted as cycles without an s0 write between the s0 writes of a taken block and its target\n");
+    std::printf("  main-BTB taken by TAGE %llu avg %.3f max %llu; by the bimodal base or a non-cond slot %llu avg %.3f "
+                "max %llu (target at most 1)\n",
+                (unsigned long long)b.main_tagged_taken, ratio(b.main_tagged_bubbles, b.main_tagged_taken),
+                (unsigned long long)b.main_tagged_max, (unsigned long long)b.main_other_taken,
+                ratio(b.main_other_bubbles, b.main_other_taken), (unsigned long long)b.main_other_max);
     std::printf("  excluded cycles        FTQ full %llu, redirect %llu, replay %llu (%llu taken blocks cut by a redirect, "
                 "not averaged)\n",
                 (unsigned long long)b.excluded_full, (unsigned long long)b.excluded_redirect,
@@ -365,6 +376,11 @@ int main(int argc, char **argv) {
                 (unsigned long long)b.training_writes);
     std::printf("  s0 idle cycles without a cause %llu, lookups launched beside a write to their bank %llu\n",
                 (unsigned long long)b.idle_without_cause, (unsigned long long)b.same_bank_launches);
+    if (b.successor_observed)
+      std::printf("successor-table hits     %llu (cycles in which s0 wrote a block from the successor table)\n",
+                  (unsigned long long)b.successor_hits);
+    else
+      std::printf("successor-table hits     n/a (no observation signal in this build)\n");
   } else {
     std::printf("prediction bubbles       n/a\n");
     std::printf("replayed lookups         n/a\n");
@@ -387,6 +403,7 @@ int main(int argc, char **argv) {
   }
   std::printf("branch MPKI              %.3f (%llu mispredict redirects)\n",
               1000.0 * ratio(stats.mispredicts, stats.committed), (unsigned long long)stats.mispredicts);
+  if (pred_model_mispredicts) pred_model_mispredicts(stdout, stats.committed);
   std::printf("redirects                %llu (exceptions %llu, interrupts %llu, debug halts %llu)\n",
               (unsigned long long)stats.redirects, (unsigned long long)stats.exceptions,
               (unsigned long long)stats.interrupts, (unsigned long long)stats.debug_halts);
