@@ -22,5 +22,6 @@ rtl/if/nfe_uoc_align_if.sv
 -f rtl/ctrl.f
 -f rtl/fetch.f
 -f rtl/decode.f
+-f rtl/uoc.f
 -f rtl/uopq.f
 rtl/top/nfe_top.sv

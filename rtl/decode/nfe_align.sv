@@ -5,13 +5,26 @@ module nfe_align
     input logic rst_i,
     nfe_redirect_if.unit redirect,
     nfe_fetch_block_if.align blk,
+    nfe_uoc_lookup_if.uoc lookup,
     nfe_ftq_rd_if.reader ftq_rd,
+    nfe_uoc_align_if.align uoc,
     nfe_inst_if.align inst,
     nfe_correction_if.align correction
 );
 
   localparam int unsigned COUNT_W = OFF_W + 1;
   localparam logic [COUNT_W-1:0] GROUP = COUNT_W'(DECODE_W);
+
+  // one entry per block in the I-cache output queue, with a spare
+  localparam int unsigned PRED_DEPTH = 4;
+  localparam int unsigned PRED_CNT_W = $clog2(PRED_DEPTH + 1);
+
+  // final prediction of a block, read when it leaves the I-cache tag stage
+  typedef struct packed {
+    logic [OFF_W-1:0] end_off;
+    logic taken;
+    vaddr_t target;
+  } block_pred_t;
 
   // first parcel of a 32-bit instruction that ends in the next block
   typedef struct packed {
@@ -47,6 +60,9 @@ module nfe_align
   logic stopped_q;
   logic fix_valid_q;
   fix_t fix_q;
+  block_pred_t [PRED_DEPTH-1:0] pred_q;
+  logic [PRED_CNT_W-1:0] pred_count_q;
+  logic str_sent_q;
 
   // block view
   logic pred_taken;
@@ -65,6 +81,7 @@ module nfe_align
   logic unused_carry;
 
   // boundaries and cut
+  logic tail_first;
   logic [BLOCK_PARCELS-1:0] starts;
   logic [BLOCK_PARCELS-1:0] in_block;
   logic [BLOCK_PARCELS-1:0] straddle;
@@ -75,10 +92,12 @@ module nfe_align
   logic [BLOCK_PARCELS-1:0] term;
   logic [BLOCK_PARCELS-1:0] term_before;
   logic [BLOCK_PARCELS-1:0] deliver;
+  logic [BLOCK_PARCELS-1:0][COUNT_W-1:0] prefix;
   logic [BLOCK_PARCELS-1:0][COUNT_W-1:0] rank;
   logic [COUNT_W-1:0] deliver_count;
   logic partial_capture;
   logic cut_taken;
+  logic tail_cut;
   logic fix_term;
   logic fault_term;
   logic [OFF_W-1:0] term_off;
@@ -93,7 +112,11 @@ module nfe_align
   // group assembly
   logic flush_all;
   logic out_free;
+  logic paired;
+  logic hit;
+  logic active;
   logic work;
+  logic pop;
   logic straddle_turn;
   logic straddle_fault;
   logic final_group;
@@ -106,10 +129,35 @@ module nfe_align
   logic group_end;
   fix_t fix_next;
 
-  assign ftq_rd.idx = blk.ftq_idx;
-  assign pred_taken = ftq_rd.pred.taken;
-  assign pred_target = ftq_rd.pred.target;
-  assign end_off = ftq_rd.pred.end_off;
+  // predictions wait beside the blocks in the I-cache output queue
+  assign ftq_rd.idx = lookup.ftq_idx;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || redirect.valid) begin
+      pred_count_q <= '0;
+    end else begin
+      pred_count_q <= pred_count_q + PRED_CNT_W'(lookup.valid) - PRED_CNT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    block_pred_t [PRED_DEPTH-1:0] entries;
+
+    entries = pred_q;
+    if (pop) begin
+      for (int i = 0; i < PRED_DEPTH - 1; i++) entries[i] = entries[i+1];
+    end
+    if (lookup.valid) begin
+      entries[pred_count_q-PRED_CNT_W'(pop)].end_off = ftq_rd.pred.end_off;
+      entries[pred_count_q-PRED_CNT_W'(pop)].taken   = ftq_rd.pred.taken;
+      entries[pred_count_q-PRED_CNT_W'(pop)].target  = ftq_rd.pred.target;
+    end
+    pred_q <= entries;
+  end
+
+  assign pred_taken = pred_q[0].taken;
+  assign pred_target = pred_q[0].target;
+  assign end_off = pred_q[0].end_off;
   assign parcel = blk.data;
 
   // per-parcel predecode and target adders
@@ -148,11 +196,13 @@ module nfe_align
   assign fault_page_off = blk.start[PAGE_OFF_W-1:0] + PAGE_OFF_W'({blk.fault_off, 1'b0});
   assign fault_pc = {blk.start[VA_W-1:PAGE_OFF_W], fault_page_off};
 
-  // instruction boundaries
+  // instruction boundaries, parcel 0 is a tail after a straddling instruction
+  assign tail_first = part_valid_q || tail_done_q || uoc.dec_skip;
+
   always_comb begin
     starts = '0;
-    starts[0] = !tail_done_q;
-    starts[1] = tail_done_q || is_rvc[0];
+    starts[0] = !tail_first;
+    starts[1] = tail_first || is_rvc[0];
     for (int p = 2; p < BLOCK_PARCELS; p++) begin
       starts[p] = (starts[p-1] && is_rvc[p-1]) || (starts[p-2] && !is_rvc[p-2]);
     end
@@ -188,24 +238,50 @@ module nfe_align
     end
   end
 
-  // delivered instructions and their ranks
+  // ranks of the instructions, a prefix count over the block
   always_comb begin
-    logic [COUNT_W-1:0] running;
+    for (int p = 0; p < BLOCK_PARCELS; p++) begin
+      prefix[p] = COUNT_W'(in_block[p]);
+    end
+    for (int distance = 1; distance < BLOCK_PARCELS; distance = distance * 2) begin
+      for (int p = BLOCK_PARCELS - 1; p >= distance; p--) begin
+        prefix[p] = prefix[p] + prefix[p-distance];
+      end
+    end
+    rank[0] = '0;
+    for (int p = 1; p < BLOCK_PARCELS; p++) begin
+      rank[p] = prefix[p-1];
+    end
+  end
 
-    running = '0;
-    deliver_count = '0;
+  // delivered instructions
+  always_comb begin
     partial_capture = 1'b0;
     for (int p = 0; p < BLOCK_PARCELS; p++) begin
-      rank[p] = running;
-      running = running + COUNT_W'(in_block[p]);
       deliver[p] = in_block[p] && !term_before[p] && !(straddle[p] && !fault_hit[p]);
-      deliver_count = deliver_count + COUNT_W'(deliver[p]);
       partial_capture = partial_capture ||
           (in_block[p] && straddle[p] && !term_before[p] && !fault_hit[p]);
     end
   end
 
+  always_comb begin
+    logic [BLOCK_PARCELS-1:0][COUNT_W-1:0] level;
+
+    for (int p = 0; p < BLOCK_PARCELS; p++) begin
+      level[p] = COUNT_W'(deliver[p]);
+    end
+    for (int width = 1; width < BLOCK_PARCELS; width = width * 2) begin
+      for (int p = 0; p + width < BLOCK_PARCELS; p = p + 2 * width) begin
+        level[p] = level[p] + level[p+width];
+      end
+    end
+    deliver_count = level[0];
+  end
+
   assign cut_taken = partial_capture && pred_taken;
+
+  // a taken end on the tail of the previous block's instruction
+  assign tail_cut  = tail_first && pred_taken && (end_off == '0);
 
   // terminating instruction
   always_comb begin
@@ -253,7 +329,7 @@ module nfe_align
       fix_next.target = block_next;
       fix_next.br_target = term_direct ? term_target : block_next;
     end else begin
-      // a taken end inside a 32-bit instruction is cut after its first parcel
+      // a taken end inside a 32-bit instruction is cut after the parcel it names
       fix_next.offset = end_off;
       fix_next.kind = BR_NONE;
       fix_next.taken = 1'b0;
@@ -266,16 +342,34 @@ module nfe_align
   // cycle control
   assign flush_all = redirect.valid && redirect.flush_all;
   assign out_free = !out_valid_q || inst.ready;
-  assign work = blk.valid && !redirect.valid && !waiting_q && !stopped_q && out_free;
+  assign paired = blk.valid && uoc.dec_valid && (uoc.dec_ftq_idx == blk.ftq_idx) &&
+      (pred_count_q != '0);
+  assign hit = uoc.dec_hit;
+  assign active = paired && !redirect.valid && !waiting_q && !stopped_q;
   assign straddle_turn = part_valid_q && !tail_done_q;
+  assign work = active && (out_free || (hit && !straddle_turn));
   assign straddle_fault = blk.fault && (blk.fault_off == '0);
   assign final_group = (deliver_count <= base_q + GROUP);
   assign emit_block = (deliver_count > base_q) || !partial_capture;
-  assign load_group = work && (straddle_turn || emit_block);
-  assign finish_block = work && !straddle_turn && final_group;
+  assign load_group = work && (straddle_turn || (!hit && emit_block));
+  assign finish_block = work && !hit && !straddle_turn && final_group;
+  assign pop = work && (hit || (straddle_turn ? straddle_fault : final_group));
 
-  assign blk.ready = redirect.valid || waiting_q || stopped_q ||
-      (work && (straddle_turn ? straddle_fault : final_group));
+  assign blk.ready = pop;
+  assign uoc.dec_pop = pop;
+
+  // straddle report of a decoded block, once and as soon as the block is at the head
+  assign uoc.str_valid = active && !hit && !str_sent_q;
+  assign uoc.str_ftq_idx = blk.ftq_idx;
+  assign uoc.str_straddle = partial_capture;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || redirect.valid || pop) begin
+      str_sent_q <= 1'b0;
+    end else if (uoc.str_valid) begin
+      str_sent_q <= 1'b1;
+    end
+  end
 
   // group of up to six instructions
   always_comb begin
@@ -389,15 +483,17 @@ module nfe_align
           part_keep_q  <= 1'b0;
           if (straddle_fault) begin
             stopped_q <= 1'b1;
-          end else begin
+          end else if (!hit) begin
             tail_done_q <= 1'b1;
           end
+        end else if (hit) begin
+          tail_done_q <= 1'b0;
         end else if (final_group) begin
           base_q <= '0;
           tail_done_q <= 1'b0;
           part_valid_q <= partial_capture;
           part_keep_q <= cut_taken;
-          if (fix_term || cut_taken) begin
+          if (fix_term || cut_taken || tail_cut) begin
             fix_valid_q <= 1'b1;
             waiting_q   <= 1'b1;
           end

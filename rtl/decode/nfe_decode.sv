@@ -53,8 +53,9 @@ module nfe_decode
     );
   end
 
+  // the skid ready is a flop, so stage 2 moves only with it and the ready path stops here
   assign flush_all  = redirect.valid && redirect.flush_all;
-  assign inst.ready = flush_all || stopped_q || !stage_valid_q || advance;
+  assign inst.ready = flush_all || stopped_q || !stage_valid_q || uop.ready;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -193,7 +194,7 @@ module nfe_decode
   end
 
   assign out_valid = stage_valid_q && !flush_all && ((send_count != '0) || group_end);
-  assign advance = stage_valid_q && (!out_valid || uop.ready);
+  assign advance = stage_valid_q && uop.ready;
 
   assign uop.valid = out_valid;
   assign uop.uop_v = out_v;

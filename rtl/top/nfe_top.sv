@@ -121,6 +121,7 @@ module nfe_top
   nfe_uop_wr_if u_uoc_wr_if ();
   nfe_inval_if u_inval_if ();
   nfe_uoc_lookup_if u_uoc_lookup_if ();
+  nfe_uoc_align_if u_uoc_align_if ();
 
   uop_t [DELIVER_W-1:0] uop;
 
@@ -128,6 +129,7 @@ module nfe_top
   logic ev_ftq_full;
   logic ev_itlb_miss;
   logic ev_icache_miss;
+  logic ev_uoc_miss;
   logic ev_uopq_full;
   logic ev_delivery_bubble;
   logic uop_delivered;
@@ -169,31 +171,6 @@ module nfe_top
   assign u_l2tlb_if.resp_page_fault = tlb_resp_page_fault_i;
   assign u_l2tlb_if.resp_access_fault = tlb_resp_access_fault_i;
 
-  // the micro-op cache path is not built, so its queue input stays idle
-  assign u_uoc_wr_if.valid = 1'b0;
-  assign u_uoc_wr_if.uop_v = '0;
-  assign u_uoc_wr_if.uop = '0;
-  assign u_uoc_wr_if.ftq_idx = '0;
-  assign u_uoc_wr_if.block_end = 1'b0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic uoc_unused;
-  assign uoc_unused = ^{
-    u_uoc_lookup_if.valid,
-    u_uoc_lookup_if.ftq_idx,
-    u_uoc_lookup_if.start,
-    u_uoc_lookup_if.pred,
-    u_uoc_lookup_if.fault,
-    u_uoc_lookup_if.translated,
-    u_uoc_lookup_if.asid,
-    u_uoc_lookup_if.level,
-    u_uoc_lookup_if.global_page,
-    u_uoc_lookup_if.line_cross,
-    u_uoc_lookup_if.line_set,
-    u_uoc_lookup_if.line_way
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
-
   nfe_ctrl #(
       .FTQ_DEPTH(FTQ_DEPTH)
   ) u_ctrl (
@@ -223,7 +200,7 @@ module nfe_top
       .ev_ftq_full_i(ev_ftq_full),
       .ev_itlb_miss_i(ev_itlb_miss),
       .ev_icache_miss_i(ev_icache_miss),
-      .ev_uoc_miss_i(1'b0),
+      .ev_uoc_miss_i(ev_uoc_miss),
       .ev_uopq_full_i(ev_uopq_full),
       .ev_delivery_bubble_i(ev_delivery_bubble),
       .uop_delivered_i(uop_delivered),
@@ -289,7 +266,9 @@ module nfe_top
       .rst_i(rst_i),
       .redirect(u_redirect_if.unit),
       .blk(u_fetch_block_if.align),
+      .lookup(u_uoc_lookup_if.uoc),
       .ftq_rd(u_ftq_rd_align_if.reader),
+      .uoc(u_uoc_align_if.align),
       .inst(u_inst_if.align),
       .correction(u_correction_if.align)
   );
@@ -326,6 +305,21 @@ module nfe_top
       .out_valid_o(u_queue_wr_if.valid),
       .out_ready_i(u_queue_wr_if.ready),
       .out_data_o(queue_write)
+  );
+
+  nfe_uoc #(
+      .UOC_SETS(UOC_SETS)
+  ) u_uoc (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .csr(u_csr_if.unit),
+      .redirect(u_redirect_if.unit),
+      .inval(u_inval_if.uoc),
+      .lookup(u_uoc_lookup_if.uoc),
+      .align(u_uoc_align_if.uoc),
+      .build(u_decode_wr_if.monitor),
+      .stream(u_uoc_wr_if.producer),
+      .ev_miss_o(ev_uoc_miss)
   );
 
   nfe_uopq #(

@@ -61,6 +61,8 @@ module tb_nfe_decode_smoke
   nfe_redirect_if redirect ();
   nfe_fetch_block_if blk ();
   nfe_ftq_rd_if ftq_rd ();
+  nfe_uoc_lookup_if lookup ();
+  nfe_uoc_align_if decision ();
   nfe_inst_if inst ();
   nfe_correction_if correction ();
   nfe_uop_wr_if dec_wr ();
@@ -77,7 +79,9 @@ module tb_nfe_decode_smoke
       .rst_i(rst),
       .redirect(redirect.unit),
       .blk(blk.align),
+      .lookup(lookup.uoc),
       .ftq_rd(ftq_rd.reader),
+      .uoc(decision.align),
       .inst(inst.align),
       .correction(correction.align)
   );
@@ -113,6 +117,27 @@ module tb_nfe_decode_smoke
   assign uoc_wr.uop = '0;
   assign uoc_wr.ftq_idx = ftq_idx_t'(DEPTH + 1);
   assign uoc_wr.block_end = 1'b1;
+
+  // every block is looked up in the cycle it is made and always misses
+  bit fresh;
+
+  assign lookup.valid = fresh && !redirect.valid;
+  assign lookup.ftq_idx = current.idx;
+  assign lookup.start = current.start;
+  assign lookup.pred = pred_table[current.idx];
+  assign lookup.fault = current.fault;
+  assign lookup.translated = 1'b0;
+  assign lookup.asid = '0;
+  assign lookup.level = '0;
+  assign lookup.global_page = 1'b0;
+  assign lookup.line_cross = 1'b0;
+  assign lookup.line_set = '0;
+  assign lookup.line_way = '0;
+
+  assign decision.dec_valid = current_valid;
+  assign decision.dec_ftq_idx = current.idx;
+  assign decision.dec_hit = 1'b0;
+  assign decision.dec_skip = 1'b0;
 
   // memory, filled with generated instructions on first touch
   logic [15:0] memory[longint unsigned];
@@ -460,6 +485,11 @@ module tb_nfe_decode_smoke
       end
       push_inst(make_inst(part_pc, {parcel[0], part_bits}, 0, part_idx, part_off, 1, 0, part_next));
       position = 1;
+      // a taken end on the tail falls through
+      if (b.taken && b.end_off == 0) begin
+        expect_fix(b.idx, 0, fall_through, BR_NONE, 0, 1, fall_through);
+        return;
+      end
     end
 
     while (position <= int'(b.end_off)) begin
@@ -639,6 +669,7 @@ module tb_nfe_decode_smoke
     pred_table[b.idx].slot = '0;
     current = b;
     current_valid = 1;
+    fresh = 1;
     for (int p = 0; p < BLOCK_PARCELS; p++) begin
       current_data[16*p+:16] = read_parcel(b.start + vaddr_t'(2 * p));
     end
@@ -709,6 +740,7 @@ module tb_nfe_decode_smoke
     next_idx = '0;
     next_start = vaddr_t'(REGION);
     current_valid = 0;
+    fresh = 0;
     current = '{default: '0};
     current_data = '0;
     fix_delay = 0;
@@ -748,6 +780,7 @@ module tb_nfe_decode_smoke
       #1;
 
       // advance
+      fresh = 0;
       if (take) current_valid = 0;
       if (do_flush) begin
         current_valid = 0;
