@@ -12,10 +12,26 @@ module nfe_align_chk
     input logic block_end_i,
     input logic blk_valid_i,
     input logic blk_ready_i,
-    input logic correction_valid_i
+    input ftq_idx_t blk_ftq_idx_i,
+    input logic correction_valid_i,
+    input logic redirect_i,
+    input logic dec_valid_i,
+    input ftq_idx_t dec_ftq_idx_i,
+    input logic dec_hit_i,
+    input logic dec_skip_i,
+    input logic dec_pop_i,
+    input logic str_valid_i,
+    input ftq_idx_t str_ftq_idx_i,
+    input logic part_valid_i,
+    input logic paired_i,
+    input logic load_group_i,
+    input ftq_idx_t group_idx_i,
+    input logic lookup_valid_i,
+    input logic [2:0] pred_count_i
 );
 
   localparam int unsigned SPAN_W = OFF_W + 2;
+  localparam int unsigned PRED_DEPTH = 4;
 
   logic [DECODE_W-1:0] lane_ok;
   logic [DECODE_W-1:0] order_ok;
@@ -107,9 +123,56 @@ module nfe_align_chk
   end
 
   assert property (@(posedge clk_i) disable iff (rst_i) !$isunknown(
-      {valid_i, blk_ready_i, correction_valid_i}
+      {valid_i, blk_ready_i, correction_valid_i, dec_pop_i, str_valid_i}
   ));
   assert property (@(posedge clk_i) disable iff (rst_i) blk_valid_i |-> !$isunknown(blk_ready_i));
+
+  // decision handshake: a block and its decision leave together
+  logic str_done_q;
+  ftq_idx_t str_done_idx_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || redirect_i || dec_pop_i) begin
+      str_done_q <= 1'b0;
+    end else if (str_valid_i) begin
+      str_done_q <= 1'b1;
+      str_done_idx_q <= str_ftq_idx_i;
+    end
+  end
+
+  a_pop_with_block :
+  assert property (@(posedge clk_i) disable iff (rst_i) dec_pop_i == (blk_valid_i && blk_ready_i));
+  a_pop_matching_decision :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      dec_pop_i |-> dec_valid_i && (dec_ftq_idx_i == blk_ftq_idx_i));
+  a_skip_without_partial :
+  assert property (@(posedge clk_i) disable iff (rst_i) paired_i && dec_skip_i |-> !part_valid_i);
+
+  // a hit block delivers nothing of its own, at most the straddler of the block before it
+  a_hit_no_group :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      dec_pop_i && dec_hit_i && !part_valid_i |-> !load_group_i);
+  a_hit_no_own_uop :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      dec_pop_i && dec_hit_i && load_group_i |-> group_idx_i != blk_ftq_idx_i);
+
+  // the straddle report of a decoded block comes once, no later than its pop
+  a_str_before_pop :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      dec_pop_i && !dec_hit_i |->
+      (str_valid_i && (str_ftq_idx_i == blk_ftq_idx_i)) ||
+      (str_done_q && (str_done_idx_q == blk_ftq_idx_i)));
+  a_str_once :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      str_valid_i |-> !(str_done_q && (str_done_idx_q == str_ftq_idx_i)));
+  a_str_for_head :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      str_valid_i |-> paired_i && !dec_hit_i && (str_ftq_idx_i == blk_ftq_idx_i));
+
+  // the prediction queue follows the I-cache output queue
+  a_pred_room :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      lookup_valid_i && !dec_pop_i |-> pred_count_i < 3'(PRED_DEPTH));
 
 endmodule
 
@@ -125,5 +188,20 @@ bind nfe_align nfe_align_chk u_align_chk (
     .block_end_i(inst.block_end),
     .blk_valid_i(blk.valid),
     .blk_ready_i(blk.ready),
-    .correction_valid_i(correction.valid)
+    .blk_ftq_idx_i(blk.ftq_idx),
+    .correction_valid_i(correction.valid),
+    .redirect_i(redirect.valid),
+    .dec_valid_i(uoc.dec_valid),
+    .dec_ftq_idx_i(uoc.dec_ftq_idx),
+    .dec_hit_i(uoc.dec_hit),
+    .dec_skip_i(uoc.dec_skip),
+    .dec_pop_i(uoc.dec_pop),
+    .str_valid_i(uoc.str_valid),
+    .str_ftq_idx_i(uoc.str_ftq_idx),
+    .part_valid_i(part_valid_q),
+    .paired_i(paired),
+    .load_group_i(load_group),
+    .group_idx_i(group_idx),
+    .lookup_valid_i(lookup.valid),
+    .pred_count_i(pred_count_q)
 );

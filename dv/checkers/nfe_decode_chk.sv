@@ -105,6 +105,23 @@ module nfe_decode_chk
       block_end_i
   )));
 
+  // the writes of one block are not interleaved with another block
+  logic open_q;
+  ftq_idx_t open_idx_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush_i) begin
+      open_q <= 1'b0;
+    end else if (valid_i && ready_i) begin
+      open_q <= !block_end_i;
+      open_idx_q <= ftq_idx_i;
+    end
+  end
+
+  a_block_contiguous :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      valid_i && open_q && !flush_i |-> ftq_idx_i == open_idx_q);
+
   for (genvar lane = 0; lane < UOPQ_IN_W; lane++) begin : g_known
     assert property (@(posedge clk_i) disable iff (rst_i) valid_i && uop_v_i[lane] |-> !$isunknown(
         uop_i[lane]

@@ -134,6 +134,20 @@ module nfe_uopq_chk
     end
   end
 
+  // a block is written from one input only
+  logic dec_open_q;
+  logic uoc_open_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush_i) begin
+      dec_open_q <= 1'b0;
+      uoc_open_q <= 1'b0;
+    end else begin
+      if (dec_take) dec_open_q <= !dec_block_end_i;
+      if (uoc_take) uoc_open_q <= !uoc_block_end_i;
+    end
+  end
+
   // one written micro-op is followed to its slot
 `ifdef FORMAL
   // the formal testbench drives instruction bit 0 alone, so only that bit is compared
@@ -253,6 +267,10 @@ module nfe_uopq_chk
   assert property (@(posedge clk_i) disable iff (rst_i) !(dec_take && uoc_take));
   assert property (@(posedge clk_i) disable iff (rst_i) dec_take |-> dec_ftq_idx_i == expect_q);
   assert property (@(posedge clk_i) disable iff (rst_i) uoc_take |-> uoc_ftq_idx_i == expect_q);
+  a_dec_block_one_input :
+  assert property (@(posedge clk_i) disable iff (rst_i) dec_take |-> !uoc_open_q);
+  a_uoc_block_one_input :
+  assert property (@(posedge clk_i) disable iff (rst_i) uoc_take |-> !dec_open_q);
 
   // lanes packed from lane 0
   a_dec_lanes_packed :
