@@ -182,11 +182,34 @@ exact 41-bit Sklansky parallel-prefix adders, as in Section 3.2.2 of
 none of its approximation. It requests a predecode correction when a direct
 jump or call was not predicted taken, when the predicted taken slot holds no
 branch, when a direct target is wrong, and when a predicted taken block ends in
-the middle of an instruction.
+the middle of an instruction. The last case includes a block whose taken end
+falls on the tail parcel of an instruction that began in the previous block.
+That block is cut after the tail and falls through, so the correction names
+offset 0.
+
+The final prediction of each block is read from the FTQ when the block leaves
+the I-cache tag stage and is held in a small queue beside the I-cache output
+queue, so the predecode logic starts from flops. Lanes are ranked with a
+parallel prefix count over the 16 parcels. A block takes one cycle per group of
+six instructions, and a 32-bit instruction completed from the next block takes
+a group of its own.
+
+``nfe_align`` takes a block only together with the micro-op cache decision of
+the same FTQ index and removes both in one cycle. A hit block leaves in one
+cycle and delivers nothing of its own. Its first parcel, or its fault, only
+completes a straddling instruction of the previous decoded block. While a
+correction it raised is pending, or after a fault, ``nfe_align`` holds the next
+block and its decision until the redirect, so a younger hit never streams ahead
+of the correction. For each decoded block it reports whether the last
+instruction continues in the next block in the cycle in which it removes the
+block, and the micro-op cache holds the decision of the next block until then.
 
 ``nfe_decode`` decodes six instructions per cycle in two stages, expands RVC,
 fuses LUI or AUIPC with a following ADDI to the same register, and turns
-illegal encodings and fetch faults into fault micro-ops.
+illegal encodings and fetch faults into fault micro-ops. Its second stage
+advances only when the skid buffer ahead of the queue is ready, and that ready
+is a flop, so the ready path into ``nfe_align`` and the I-cache starts at a
+register.
 
 Micro-op queue
 --------------

@@ -128,15 +128,13 @@ module nfe_align_chk
   assert property (@(posedge clk_i) disable iff (rst_i) blk_valid_i |-> !$isunknown(blk_ready_i));
 
   // decision handshake: a block and its decision leave together
-  logic str_done_q;
-  ftq_idx_t str_done_idx_q;
+  logic decoding_q;
 
   always_ff @(posedge clk_i) begin
     if (rst_i || redirect_i || dec_pop_i) begin
-      str_done_q <= 1'b0;
-    end else if (str_valid_i) begin
-      str_done_q <= 1'b1;
-      str_done_idx_q <= str_ftq_idx_i;
+      decoding_q <= 1'b0;
+    end else if (load_group_i && !dec_hit_i) begin
+      decoding_q <= 1'b1;
     end
   end
 
@@ -156,18 +154,16 @@ module nfe_align_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
       dec_pop_i && dec_hit_i && load_group_i |-> group_idx_i != blk_ftq_idx_i);
 
-  // the straddle report of a decoded block comes once, no later than its pop
-  a_str_before_pop :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-      dec_pop_i && !dec_hit_i |->
-      (str_valid_i && (str_ftq_idx_i == blk_ftq_idx_i)) ||
-      (str_done_q && (str_done_idx_q == blk_ftq_idx_i)));
-  a_str_once :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-      str_valid_i |-> !(str_done_q && (str_done_idx_q == str_ftq_idx_i)));
+  // a block that align has begun to decode never turns into a hit
+  a_no_hit_after_groups :
+  assert property (@(posedge clk_i) disable iff (rst_i) paired_i && decoding_q |-> !dec_hit_i);
+
+  // the straddle report of a decoded block comes with its pop, before the next decision
+  a_str_with_pop :
+  assert property (@(posedge clk_i) disable iff (rst_i) str_valid_i == (dec_pop_i && !dec_hit_i));
   a_str_for_head :
   assert property (@(posedge clk_i) disable iff (rst_i)
-      str_valid_i |-> paired_i && !dec_hit_i && (str_ftq_idx_i == blk_ftq_idx_i));
+      str_valid_i |-> str_ftq_idx_i == blk_ftq_idx_i);
 
   // the prediction queue follows the I-cache output queue
   a_pred_room :

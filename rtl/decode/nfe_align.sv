@@ -62,7 +62,6 @@ module nfe_align
   fix_t fix_q;
   block_pred_t [PRED_DEPTH-1:0] pred_q;
   logic [PRED_CNT_W-1:0] pred_count_q;
-  logic str_sent_q;
 
   // block view
   logic pred_taken;
@@ -358,18 +357,10 @@ module nfe_align
   assign blk.ready = pop;
   assign uoc.dec_pop = pop;
 
-  // straddle report of a decoded block, once and as soon as the block is at the head
-  assign uoc.str_valid = active && !hit && !str_sent_q;
+  // straddle report of a decoded block in the cycle it leaves
+  assign uoc.str_valid = pop && !hit;
   assign uoc.str_ftq_idx = blk.ftq_idx;
-  assign uoc.str_straddle = partial_capture;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i || redirect.valid || pop) begin
-      str_sent_q <= 1'b0;
-    end else if (uoc.str_valid) begin
-      str_sent_q <= 1'b1;
-    end
-  end
+  assign uoc.str_straddle = partial_capture && !straddle_turn;
 
   // group of up to six instructions
   always_comb begin

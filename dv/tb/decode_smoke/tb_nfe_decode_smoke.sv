@@ -109,16 +109,41 @@ module tb_nfe_decode_smoke
       .ev_bubble_o(ev_bubble)
   );
 
-  // the second input offers writes for an index the queue never expects, which must wait
+  // streamed writes of hit blocks, released when align pops the block
+  typedef struct {
+    ftq_idx_t idx;
+    logic [UOPQ_IN_W-1:0] uop_v;
+    uop_t [UOPQ_IN_W-1:0] uop;
+    bit block_end;
+  } stream_t;
+
+  stream_t staged[$];
+  stream_t stream_q[$];
+  bit current_hit;
+  bit stream_offer;
+  int hit_pct;
+  int hits;
+
+  // otherwise the second input offers writes for an index the queue never expects, which must wait
   logic uoc_offer;
 
-  assign uoc_wr.valid = uoc_offer;
-  assign uoc_wr.uop_v = 8'h03;
-  assign uoc_wr.uop = '0;
-  assign uoc_wr.ftq_idx = ftq_idx_t'(DEPTH + 1);
-  assign uoc_wr.block_end = 1'b1;
+  function automatic void drive_stream();
+    if (stream_offer) begin
+      uoc_wr.valid = 1'b1;
+      uoc_wr.uop_v = stream_q[0].uop_v;
+      uoc_wr.uop = stream_q[0].uop;
+      uoc_wr.ftq_idx = stream_q[0].idx;
+      uoc_wr.block_end = stream_q[0].block_end;
+    end else begin
+      uoc_wr.valid = uoc_offer;
+      uoc_wr.uop_v = 8'h03;
+      uoc_wr.uop = '0;
+      uoc_wr.ftq_idx = ftq_idx_t'(DEPTH + 1);
+      uoc_wr.block_end = 1'b1;
+    end
+  endfunction
 
-  // every block is looked up in the cycle it is made and always misses
+  // every block is looked up in the cycle it is made
   bit fresh;
 
   assign lookup.valid = fresh && !redirect.valid;
@@ -136,7 +161,7 @@ module tb_nfe_decode_smoke
 
   assign decision.dec_valid = current_valid;
   assign decision.dec_ftq_idx = current.idx;
-  assign decision.dec_hit = 1'b0;
+  assign decision.dec_hit = current_hit;
   assign decision.dec_skip = 1'b0;
 
   // memory, filled with generated instructions on first touch
@@ -629,6 +654,8 @@ module tb_nfe_decode_smoke
     while (expected.size() > 0) void'(expected.pop_front());
     reset_model();
     feed_q.delete();
+    staged.delete();
+    stream_q.delete();
     mode = FEED;
     next_idx = idx_next(named);
     next_start = vaddr_t'(REGION + 2 * pick(8192));
@@ -654,13 +681,60 @@ module tb_nfe_decode_smoke
     blk.data = current_data;
   end
 
+  // the block's own micro-ops at the end of the expected list, up to eight a write
+  function automatic void stage_stream(ftq_idx_t idx, int from);
+    stream_t write;
+    int lane;
+    int width;
+
+    write.idx = idx;
+    write.uop_v = '0;
+    write.uop = '0;
+    write.block_end = 0;
+    lane = 0;
+    width = (pick(2) == 0) ? UOPQ_IN_W : 1 + pick(UOPQ_IN_W);
+    for (int position = from; position < expected.size(); position++) begin
+      if (expected[position].ftq_idx == idx) begin
+        if (lane == width) begin
+          staged.push_back(write);
+          write.uop_v = '0;
+          write.uop = '0;
+          lane = 0;
+        end
+        write.uop_v[lane] = 1'b1;
+        write.uop[lane]   = expected[position];
+        lane++;
+      end
+    end
+    write.block_end = 1;
+    staged.push_back(write);
+  endfunction
+
   function automatic void next_block();
     block_t b;
     bit real_path;
 
     real_path = (mode == FEED) || (mode == WAIT_DRAIN && !align_stopped && !fix_pending);
     b = predict(next_idx, next_start, real_path);
-    if (real_path) model_block(b);
+    current_hit = 0;
+    staged.delete();
+    if (real_path) begin
+      int first_new;
+      bit clean_before;
+
+      first_new = expected.size();
+      clean_before = !fix_pending && !align_stopped && !decode_stopped;
+      model_block(b);
+      // a hit needs a whole block without fault, correction or straddle into the next block
+      if (clean_before && !fix_pending && !align_stopped && !decode_stopped && !part_valid &&
+          !pend_valid && !b.fault && pick(
+              100
+          ) < hit_pct) begin
+        current_hit = 1;
+        hits++;
+        stage_stream(b.idx, first_new);
+      end
+    end
     pred_table[b.idx].end_off = b.end_off;
     pred_table[b.idx].taken = b.taken;
     pred_table[b.idx].target = b.target;
@@ -724,6 +798,12 @@ module tb_nfe_decode_smoke
 
     trace = $test$plusargs("trace");
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = READY_PCT;
+    if (!$value$plusargs("hit=%d", hit_pct)) hit_pct = 40;
+    hits = 0;
+    current_hit = 0;
+    stream_offer = 0;
+    uoc_offer = 0;
+    drive_stream();
     errors = 0;
     observed = 0;
     fixes_seen = 0;
@@ -781,6 +861,9 @@ module tb_nfe_decode_smoke
 
       // advance
       fresh = 0;
+      if (take && current_hit) begin
+        while (staged.size() > 0) stream_q.push_back(staged.pop_front());
+      end
       if (take) current_valid = 0;
       if (do_flush) begin
         current_valid = 0;
@@ -800,7 +883,9 @@ module tb_nfe_decode_smoke
       if (!current_valid && fed_blocks < BLOCKS && pick(100) < 85) next_block();
       uop_ready = (pick(100) < ready_pct);
       uoc_offer = (pick(100) < 20);
-      do_fix = (mode == WAIT_FIX) && fix_seen && (fix_delay == 0);
+      stream_offer = (stream_q.size() > 0) && (pick(100) < 85);
+      drive_stream();
+      do_fix   = (mode == WAIT_FIX) && fix_seen && (fix_delay == 0);
       do_flush = 0;
       if (mode == WAIT_DRAIN && expected.size() == 0 && !pend_valid && !fix_pending) do_flush = 1;
       if (mode == FEED && !fix_pending && pick(1000) < 4) do_flush = 1;
@@ -814,6 +899,7 @@ module tb_nfe_decode_smoke
 
       // sample
       take = current_valid && blk.ready;
+      if (stream_offer && uoc_wr.ready) void'(stream_q.pop_front());
       if (ev_full) full_cycles++;
       if (trace) begin
         if (current_valid)
@@ -900,7 +986,10 @@ module tb_nfe_decode_smoke
     redirect.valid = 0;
     current_valid = 0;
     repeat (60) begin
+      stream_offer = (stream_q.size() > 0);
+      drive_stream();
       #3;
+      if (stream_offer && uoc_wr.ready) void'(stream_q.pop_front());
       for (int slot = 0; slot < DELIVER_W; slot++) begin
         if (uop_valid[slot]) begin
           if (expected.size() == 0) begin
@@ -926,8 +1015,9 @@ module tb_nfe_decode_smoke
     end
 
     $display(
-        "blocks %0d uops %0d fused %0d faults %0d corrections %0d flushes %0d straddles %0d full %0d",
-        fed_blocks, observed, fused_seen, faults_seen, fixes_seen, flushes, straddles, full_cycles);
+        "blocks %0d hits %0d uops %0d fused %0d faults %0d corrections %0d flushes %0d straddles %0d full %0d",
+        fed_blocks, hits, observed, fused_seen, faults_seen, fixes_seen, flushes, straddles,
+        full_cycles);
     if (errors == 0) $display("PASS decode smoke seed %0d", seed);
     else $display("FAIL decode smoke seed %0d: %0d errors", seed, errors);
     $finish;
