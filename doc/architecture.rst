@@ -220,7 +220,10 @@ presents up to six per cycle packed from slot 0. A one-entry skid buffer
 (``nfe_skid``) sits between the decoder and the queue. It passes a write through
 while it is empty and registers the ready signal, so the ready path does not run
 from the queue through decode and align into the I-cache, and it adds no cycle
-to the redirect path.
+to the redirect path. A block with no micro-op is written from either input as
+a write with no valid lane and the block-end flag. Only the input that holds
+the expected FTQ index is ready, so blocks from the two paths may alternate
+every cycle.
 
 Micro-op cache
 --------------
@@ -336,8 +339,9 @@ path                                                  cycles after the registere
 ===================================================== ===============================================
 s0 and FTQ write, fetch takes the block by bypass     1
 ITLB, tag compare, data read                          2
-way select                                            3
-align                                                 4
-decode                                                5 and 6
-queue head                                            7
+way select, micro-op cache tag compare                3
+micro-op cache decision at the head of ``nfe_align``  4
+align                                                 5
+decode                                                6 and 7
+queue head                                            8
 ===================================================== ===============================================
