@@ -1,0 +1,221 @@
+module nfe_uoc
+  import nfe_pkg::*;
+  import nfe_uoc_pkg::*;
+#(
+    // the build size overrides the package default of the same name
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned UOC_SETS = nfe_pkg::UOC_SETS
+    // verilator lint_on VARHIDDEN
+) (
+    input logic clk_i,
+    input logic rst_i,
+    nfe_csr_if.unit csr,
+    nfe_redirect_if.unit redirect,
+    nfe_inval_if.uoc inval,
+    nfe_uoc_lookup_if.uoc lookup,
+    nfe_uoc_align_if.uoc align,
+    nfe_uop_wr_if.monitor build,
+    nfe_uop_wr_if.producer stream,
+    output logic ev_miss_o
+);
+
+  localparam int unsigned SET_W = $clog2(UOC_SETS);
+  localparam int unsigned CLEARS = 5;
+
+  // tags
+  logic [1:0][SET_W-1:0] lk_set;
+  ways_t [1:0] lk_valid;
+  ways_t [1:0] lk_kill;
+  uoc_tag_t [1:0][UOC_WAYS-1:0] lk_tag;
+  logic [SET_W-1:0] bc_set;
+  ways_t bc_valid;
+  uoc_tag_t [UOC_WAYS-1:0] bc_tag;
+  logic [CLEARS-1:0] clr_valid;
+  logic [CLEARS-1:0][SET_W-1:0] clr_set;
+  ways_t [CLEARS-1:0] clr_ways;
+  logic wr_valid;
+  logic [SET_W-1:0] wr_set;
+  logic [SLOT_W-1:0] wr_way;
+  uoc_tag_t wr_tag;
+  uoc_line_t wr_data;
+  logic [UOC_SETS-1:0][UOC_WAYS-1:0] tag_valid;
+  uoc_tag_t [UOC_SETS-1:0][UOC_WAYS-1:0] tag_state;
+
+  nfe_uoc_tags #(
+      .SETS  (UOC_SETS),
+      .CLEARS(CLEARS)
+  ) u_tags (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .redirect(redirect),
+      .inval(inval),
+      .lk_set_i(lk_set),
+      .lk_valid_o(lk_valid),
+      .lk_kill_o(lk_kill),
+      .lk_tag_o(lk_tag),
+      .bc_set_i(bc_set),
+      .bc_valid_o(bc_valid),
+      .bc_tag_o(bc_tag),
+      .clr_valid_i(clr_valid),
+      .clr_set_i(clr_set),
+      .clr_ways_i(clr_ways),
+      .wr_valid_i(wr_valid),
+      .wr_set_i(wr_set),
+      .wr_way_i(wr_way),
+      .wr_tag_i(wr_tag),
+      .valid_o(tag_valid),
+      .tag_o(tag_state)
+  );
+
+  // decisions and the stream stage
+  ways_t [1:0] rd_en;
+  logic [1:0][DATA_ROW_W-1:0] rd_row;
+  uoc_line_t [1:0][UOC_WAYS-1:0] rdata;
+  logic load;
+  ftq_idx_t load_idx;
+  vaddr_t load_start;
+  logic load_taken;
+  vaddr_t load_target;
+  logic [BLOCK_UOP_W-1:0] load_count;
+  uoc_pick_t [BLOCK_UOPS-1:0] load_pick;
+  logic [1:0][SET_W-1:0] load_set;
+  ways_t [1:0] load_ways;
+  logic out_busy;
+  logic out_done;
+  logic out_load_done;
+  logic [1:0][SET_W-1:0] out_set;
+  ways_t [1:0] out_ways;
+  logic out_keep;
+  logic brec_push;
+  uoc_brec_t brec;
+  ways_t lock_ways;
+  ways_t [1:0] data_busy;
+
+  nfe_uoc_decide #(
+      .SETS(UOC_SETS)
+  ) u_decide (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .redirect(redirect),
+      .inval(inval),
+      .lookup(lookup),
+      .align(align),
+      .lk_set_o(lk_set),
+      .lk_valid_i(lk_valid),
+      .lk_kill_i(lk_kill),
+      .lk_tag_i(lk_tag),
+      .wr_valid_i(wr_valid),
+      .wr_set_i(wr_set),
+      .wr_way_i(wr_way),
+      .clr_valid_o(clr_valid[3:0]),
+      .clr_set_o(clr_set[3:0]),
+      .clr_ways_o(clr_ways[3:0]),
+      .rd_en_o(rd_en),
+      .rd_row_o(rd_row),
+      .rdata_i(rdata),
+      .load_o(load),
+      .load_idx_o(load_idx),
+      .load_start_o(load_start),
+      .load_taken_o(load_taken),
+      .load_target_o(load_target),
+      .load_count_o(load_count),
+      .load_pick_o(load_pick),
+      .load_set_o(load_set),
+      .load_ways_o(load_ways),
+      .out_busy_i(out_busy),
+      .out_done_i(out_done),
+      .out_load_done_i(out_load_done),
+      .out_set_i(out_set),
+      .out_ways_i(out_ways),
+      .out_keep_o(out_keep),
+      .brec_push_o(brec_push),
+      .brec_o(brec),
+      .lock_set_i(bc_set),
+      .lock_ways_o(lock_ways),
+      .data_busy_o(data_busy),
+      .ev_miss_o(ev_miss_o)
+  );
+
+  nfe_uoc_stream #(
+      .SETS(UOC_SETS)
+  ) u_stream (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .redirect(redirect),
+      .keep_i(out_keep),
+      .load_i(load),
+      .load_idx_i(load_idx),
+      .load_start_i(load_start),
+      .load_taken_i(load_taken),
+      .load_target_i(load_target),
+      .load_count_i(load_count),
+      .load_pick_i(load_pick),
+      .load_set_i(load_set),
+      .load_ways_i(load_ways),
+      .rdata_i(rdata),
+      .stream(stream),
+      .busy_o(out_busy),
+      .done_o(out_done),
+      .load_done_o(out_load_done),
+      .set_o(out_set),
+      .ways_o(out_ways)
+  );
+
+  // build buffer
+  nfe_uoc_build #(
+      .SETS(UOC_SETS)
+  ) u_build (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .redirect(redirect),
+      .inval(inval),
+      .build(build),
+      .brec_push_i(brec_push),
+      .brec_i(brec),
+      .bc_set_o(bc_set),
+      .bc_valid_i(bc_valid),
+      .bc_tag_i(bc_tag),
+      .lock_ways_i(lock_ways),
+      .data_busy_i(data_busy),
+      .wr_valid_o(wr_valid),
+      .wr_set_o(wr_set),
+      .wr_way_o(wr_way),
+      .wr_tag_o(wr_tag),
+      .wr_data_o(wr_data),
+      .clr_valid_o(clr_valid[4]),
+      .clr_set_o(clr_set[4]),
+      .clr_ways_o(clr_ways[4])
+  );
+
+  // micro-op data, one macro per bank and way; a write never meets a read of its macro
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    for (genvar way = 0; way < UOC_WAYS; way++) begin : g_way
+      logic write;
+      logic [LINE_BITS-1:0] line_out;
+
+      assign write = wr_valid && (wr_set[0] == bank[0]) && (wr_way == SLOT_W'(way));
+
+      nfe_ram_1rw #(
+          .DEPTH(DATA_ROWS),
+          .WIDTH(LINE_BITS)
+      ) u_data (
+          .clk_i(clk_i),
+          .en_i(rd_en[bank][way] || write),
+          .we_i(write),
+          .addr_i(write ? DATA_ROW_W'(wr_set[SET_W-1:1]) : rd_row[bank]),
+          .wdata_i(wr_data),
+          .rdata_o(line_out)
+      );
+
+      assign rdata[bank][way] = line_out;
+    end
+  end
+
+  // fetch control and translation reach the unit through the lookup
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused;
+  assign unused = ^{csr.enable, csr.boot_addr, csr.satp, csr.priv, csr.pmpcfg, csr.pmpaddr,
+                    tag_valid, tag_state};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,438 @@
+module nfe_uoc_build
+  import nfe_pkg::*;
+  import nfe_uoc_pkg::*;
+#(
+    parameter  int unsigned SETS  = 64,
+    localparam int unsigned SET_W = $clog2(SETS)
+) (
+    input logic clk_i,
+    input logic rst_i,
+    nfe_redirect_if.unit redirect,
+    nfe_inval_if.uoc inval,
+    nfe_uop_wr_if.monitor build,
+
+    // decoded blocks in fetch order
+    input logic brec_push_i,
+    input uoc_brec_t brec_i,
+
+    // tags of the set being written
+    output logic [SET_W-1:0] bc_set_o,
+    input ways_t bc_valid_i,
+    input uoc_tag_t [UOC_WAYS-1:0] bc_tag_i,
+    input ways_t lock_ways_i,
+    input ways_t [1:0] data_busy_i,
+
+    // line write and the chain it replaces
+    output logic wr_valid_o,
+    output logic [SET_W-1:0] wr_set_o,
+    output logic [SLOT_W-1:0] wr_way_o,
+    output uoc_tag_t wr_tag_o,
+    output uoc_line_t wr_data_o,
+    output logic clr_valid_o,
+    output logic [SET_W-1:0] clr_set_o,
+    output ways_t clr_ways_o
+);
+
+  localparam int unsigned REC_DEPTH = 8;
+  localparam int unsigned REC_PTR_W = 3;
+  localparam int unsigned REC_COUNT_W = 4;
+
+  typedef struct packed {
+    uoc_uop_t uop;
+    logic [PARCEL_W-1:0] parcel;
+    logic [2:0] len;
+  } held_t;
+
+  logic flush;
+
+  assign flush = redirect.valid;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic lines_reported(uoc_brec_t rec);
+    logic [IC_SET_W-1:0] set;
+    set = rec.start[11:6];
+    return inval.valid && (inval.all || ((inval.set == set) && (inval.way == rec.line_way[0])) ||
+        (rec.line_cross && (inval.set == (set + IC_SET_W'(1))) &&
+         (inval.way == rec.line_way[1])));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // records of decoded blocks
+  uoc_brec_t [REC_DEPTH-1:0] rec_q;
+  logic [REC_PTR_W-1:0] rec_rd_q;
+  logic [REC_PTR_W-1:0] rec_wr_q;
+  logic [REC_COUNT_W-1:0] rec_count_q;
+  logic rec_push;
+  logic rec_pop;
+  uoc_brec_t head;
+  logic head_valid;
+
+  assign head = rec_q[rec_rd_q];
+  assign head_valid = (rec_count_q != '0);
+  assign rec_push = brec_push_i && !flush && (rec_count_q != REC_COUNT_W'(REC_DEPTH));
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush) begin
+      rec_rd_q <= '0;
+      rec_wr_q <= '0;
+      rec_count_q <= '0;
+    end else begin
+      if (rec_push) rec_wr_q <= rec_wr_q + REC_PTR_W'(1);
+      if (rec_pop) rec_rd_q <= rec_rd_q + REC_PTR_W'(1);
+      rec_count_q <= rec_count_q + REC_COUNT_W'(rec_push) - REC_COUNT_W'(rec_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < REC_DEPTH; e++) begin
+      if (rec_push && (rec_wr_q == REC_PTR_W'(e))) begin
+        rec_q[e] <= brec_i;
+        if (lines_reported(brec_i)) rec_q[e].buildable <= 1'b0;
+      end else if (lines_reported(rec_q[e])) begin
+        rec_q[e].buildable <= 1'b0;
+      end
+    end
+  end
+
+  // collection of one block from the decoder output
+  logic take;
+  logic mine;
+  logic open_q;
+  logic ok_q;
+  logic [1:0] stop_q;
+  logic [BLOCK_UOP_W-1:0] fill_q;
+  held_t [BLOCK_UOPS-1:0] held_q;
+
+  logic busy_q;
+  uoc_brec_t wrec_q;
+
+  assign take = build.valid && build.ready;
+  assign mine = take && head_valid && (build.ftq_idx == head.ftq_idx);
+  assign rec_pop = mine && build.block_end && !flush;
+
+  logic [6:0] first_window;
+  logic [PARCEL_W-1:0] block_first;
+  logic [PARCEL_W:0] block_last;
+  logic start_ok;
+  logic [1:0] lane_stop_in;
+  logic [UOPQ_IN_W-1:0] store;
+  logic [1:0] stop_next;
+  logic [UOPQ_IN_W-1:0][PARCEL_W-1:0] lane_parcel;
+  logic [UOPQ_IN_W-1:0][BLOCK_UOP_W-1:0] lane_slot;
+  logic [BLOCK_UOP_W-1:0] fill_next;
+
+  assign first_window = head.start[11:5];
+  assign block_first = {1'b0, head.start[4:1]};
+  assign block_last = {1'b0, block_first} + (PARCEL_W + 1)'(head.end_off);
+
+  // a block is collected only into an idle buffer and only when nothing has dropped it
+  assign start_ok = head.buildable && !busy_q;
+
+  always_comb begin
+    logic ok;
+    logic [BLOCK_UOP_W-1:0] position;
+    ok = open_q ? ok_q : start_ok;
+    lane_stop_in = open_q ? stop_q : 2'b00;
+    stop_next = lane_stop_in;
+    position = open_q ? fill_q : '0;
+    store = '0;
+    for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
+      uop_t uop;
+      logic [2:0] len;
+      logic [PARCEL_W-1:0] parcel;
+      logic part;
+      logic [PARCEL_W:0] reach;
+      logic over;
+      logic page_end;
+      logic keep;
+      uop = build.uop[lane];
+      len = uop_len(uop);
+      parcel = block_first + PARCEL_W'(uop.offset);
+      part = parcel[4];
+      reach = {1'b0, parcel} + (PARCEL_W + 1)'(len) - (PARCEL_W + 1)'(1);
+      over = ({2'b0, parcel[3:0]} + 6'(len)) > 6'd16;
+      page_end = ((first_window[6:0] + 7'(part)) == 7'h7f);
+      lane_parcel[lane] = parcel;
+      lane_slot[lane] = position;
+
+      // a window ends before a fault, a fused pair crossing it, a page crossing, and a
+      // straddling tail in another line that its own block does not hold
+      keep = !uop.fault && !(uop.fused && (parcel[3:0] >= 4'd14)) && !(over && page_end) &&
+          !(over && part) && !(over && (reach > block_last) && first_window[0]);
+      if (build.uop_v[lane] && ok) begin
+        if (uop.fault) stop_next = 2'b11;
+        if (!keep) stop_next[part] = 1'b1;
+        store[lane] = keep && !stop_next[part];
+        if (store[lane]) position = position + BLOCK_UOP_W'(1);
+      end
+    end
+    fill_next = position;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush) begin
+      open_q <= 1'b0;
+      ok_q   <= 1'b0;
+      stop_q <= '0;
+      fill_q <= '0;
+    end else if (mine) begin
+      open_q <= !build.block_end;
+      ok_q   <= open_q ? ok_q : start_ok;
+      stop_q <= stop_next;
+      fill_q <= fill_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
+      if (mine && store[lane]) begin
+        held_q[lane_slot[lane][3:0]].uop <= pack_uop(build.uop[lane]);
+        held_q[lane_slot[lane][3:0]].parcel <= lane_parcel[lane];
+        held_q[lane_slot[lane][3:0]].len <= uop_len(build.uop[lane]);
+      end
+    end
+  end
+
+  // line writes, first window then second
+  logic part_q;
+  logic fresh_q;
+  logic [BLOCK_UOP_W-1:0] index_q;
+  logic [1:0] lines_left_q;
+  logic [SLOT_W-1:0] rr_q;
+  logic [BLOCK_UOP_W-1:0] total_q;
+
+  logic [BLOCK_UOP_W-1:0] part_end;
+  logic [BLOCK_UOP_W-1:0] first_count;
+
+  always_comb begin
+    first_count = '0;
+    for (int i = 0; i < BLOCK_UOPS; i++) begin
+      if ((BLOCK_UOP_W'(i) < total_q) && !held_q[i].parcel[4])
+        first_count = first_count + BLOCK_UOP_W'(1);
+    end
+  end
+
+  assign part_end = part_q ? total_q : first_count;
+
+  win_t window;
+  logic [SET_W-1:0] set;
+  ways_t chain;
+  logic [NEXT_W-1:0] chain_next;
+  logic [WIN_PARCELS-1:0] chain_starts;
+  logic [2:0] chain_lines;
+  logic [OFF_W-1:0] part_first;
+  logic append;
+  logic [BLOCK_UOP_W-1:0] skip;
+  logic [BLOCK_UOP_W-1:0] line_start;
+  logic [1:0] lines_allowed;
+
+  assign window = wrec_q.start[VA_W-1:5] + WIN_W'(part_q);
+  assign set = window[SET_W-1:0];
+  assign bc_set_o = set;
+  assign part_first = held_q[index_q[3:0]].parcel[3:0];
+
+  always_comb begin
+    chain_next   = '0;
+    chain_starts = '0;
+    chain_lines  = '0;
+    for (int way = 0; way < UOC_WAYS; way++) begin
+      chain[way] = bc_valid_i[way] &&
+          tag_matches(bc_tag_i[way], window, wrec_q.translated, wrec_q.asid);
+      if (chain[way]) begin
+        chain_starts = chain_starts | bc_tag_i[way].starts;
+        chain_lines  = chain_lines + 3'd1;
+        if (bc_tag_i[way].next > chain_next) chain_next = bc_tag_i[way].next;
+      end
+    end
+  end
+
+  // the first line of a part appends when the chain already holds its first micro-op
+  always_comb begin
+    append = 1'b1;
+    skip = '0;
+    lines_allowed = lines_left_q;
+    if (fresh_q) begin
+      if (chain == '0) begin
+        append = 1'b0;
+        lines_allowed = 2'(CHAIN_LINES);
+      end else if (chain_starts[part_first] || (chain_next == NEXT_W'(part_first))) begin
+        append = 1'b1;
+        lines_allowed = (chain_lines >= 3'(CHAIN_LINES)) ? 2'd0 : 2'(3'(CHAIN_LINES) - chain_lines);
+        for (int i = 0; i < BLOCK_UOPS; i++) begin
+          if ((BLOCK_UOP_W'(i) >= index_q) && (BLOCK_UOP_W'(i) < part_end) &&
+              ({1'b0, held_q[i].parcel[3:0]} < chain_next)) begin
+            skip = skip + BLOCK_UOP_W'(1);
+          end
+        end
+      end else begin
+        append = 1'b0;
+        lines_allowed = 2'(CHAIN_LINES);
+      end
+    end
+  end
+
+  assign line_start = index_q + skip;
+
+  // line contents
+  logic [BLOCK_UOP_W-1:0] line_count;
+  uoc_tag_t line_tag;
+  uoc_line_t line_data;
+
+  always_comb begin
+    logic [BLOCK_UOP_W-1:0] left;
+    left = part_end - line_start;
+    line_count = (left > BLOCK_UOP_W'(LINE_UOPS)) ? BLOCK_UOP_W'(LINE_UOPS) : left;
+  end
+
+  always_comb begin
+    line_tag = '0;
+    line_data = '0;
+    line_tag.vtag = window[WIN_W-1:4];
+    line_tag.asid = wrec_q.asid;
+    line_tag.translated = wrec_q.translated;
+    line_tag.level = wrec_q.level;
+    line_tag.global_page = wrec_q.global_page;
+    line_tag.first = held_q[line_start[3:0]].parcel[3:0];
+    line_tag.way_a = (part_q && wrec_q.start[5]) ? wrec_q.line_way[1] : wrec_q.line_way[0];
+    for (int s = 0; s < LINE_UOPS; s++) begin
+      held_t held;
+      logic [NEXT_W-1:0] stop_at;
+      logic [OFF_W-1:0] at;
+      held = held_q[4'(line_start+BLOCK_UOP_W'(s))];
+      at = held.parcel[3:0];
+      stop_at = NEXT_W'(at) + NEXT_W'(held.len);
+      if (BLOCK_UOP_W'(s) < line_count) begin
+        line_data[s] = held.uop;
+        line_tag.starts[at] = 1'b1;
+        line_tag.next = stop_at;
+        for (int p = 0; p < WIN_PARCELS; p++) begin
+          if ((NEXT_W'(p) >= NEXT_W'(at)) && (NEXT_W'(p) + NEXT_W'(1) < stop_at))
+            line_tag.cont[p] = 1'b1;
+        end
+        if (held.uop.fused) begin
+          line_tag.fint[at] = 1'b1;
+          line_tag.fint[at+OFF_W'(1)] = 1'b1;
+        end
+        if (held.uop.br != BR_NONE) begin
+          line_tag.bend[stop_at-NEXT_W'(1)]  = 1'b1;
+          line_tag.bkind[stop_at-NEXT_W'(1)] = held.uop.br;
+        end
+        if (!part_q && wrec_q.start[5] && (stop_at > NEXT_W'(WIN_PARCELS))) begin
+          line_tag.has_b = 1'b1;
+          line_tag.way_b = wrec_q.line_way[1];
+        end
+      end
+    end
+    line_tag = tag_seal(line_tag);
+  end
+
+  // victim: an unlocked way outside the chain being appended, invalid ones first
+  logic bank;
+  ways_t usable;
+  ways_t ready_ways;
+  ways_t preferred;
+  logic victim_found;
+  logic [SLOT_W-1:0] victim;
+
+  assign bank = window[0];
+  assign usable = ~lock_ways_i & ~(append ? chain : '0);
+  assign ready_ways = usable & ~data_busy_i[bank];
+  assign preferred = ready_ways & (~bc_valid_i | (append ? '0 : chain));
+
+  always_comb begin
+    victim_found = 1'b0;
+    victim = '0;
+    for (int i = UOC_WAYS - 1; i >= 0; i--) begin
+      logic [SLOT_W-1:0] way;
+      way = (rr_q + SLOT_W'(i) >= SLOT_W'(UOC_WAYS)) ? rr_q + SLOT_W'(i) - SLOT_W'(UOC_WAYS) :
+          rr_q + SLOT_W'(i);
+      if (ready_ways[way]) begin
+        victim_found = 1'b1;
+        victim = way;
+      end
+    end
+    for (int i = UOC_WAYS - 1; i >= 0; i--) begin
+      if (preferred[i]) victim = SLOT_W'(i);
+    end
+  end
+
+  // one step of the write phase
+  logic part_done;
+  logic nothing;
+  logic write;
+  logic give_up;
+
+  assign part_done = (index_q >= part_end);
+  assign nothing = (line_start >= part_end) || (lines_allowed == '0);
+  assign give_up = (usable == '0);
+  assign write = busy_q && !part_done && !nothing && victim_found && !flush && !lines_reported(
+      wrec_q
+  );
+
+  assign wr_valid_o = write;
+  assign wr_set_o = set;
+  assign wr_way_o = victim;
+  assign wr_tag_o = line_tag;
+  assign wr_data_o = line_data;
+
+  assign clr_valid_o = write && fresh_q && !append;
+  assign clr_set_o = set;
+  assign clr_ways_o = chain & ~(ways_t'(1) << victim);
+
+  logic next_part;
+
+  assign next_part = part_done || nothing || give_up;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush) begin
+      busy_q <= 1'b0;
+      part_q <= 1'b0;
+      fresh_q <= 1'b1;
+      index_q <= '0;
+      lines_left_q <= '0;
+      total_q <= '0;
+    end else if (!busy_q) begin
+      if (rec_pop && (open_q ? ok_q : start_ok) && head.buildable && !lines_reported(
+              head
+          ) && (fill_next != '0)) begin
+        busy_q  <= 1'b1;
+        part_q  <= 1'b0;
+        fresh_q <= 1'b1;
+        index_q <= '0;
+        total_q <= fill_next;
+      end
+    end else if (lines_reported(wrec_q)) begin
+      busy_q <= 1'b0;
+    end else if (busy_q && next_part) begin
+      fresh_q <= 1'b1;
+      if (part_q) begin
+        busy_q <= 1'b0;
+      end else begin
+        part_q  <= 1'b1;
+        index_q <= first_count;
+      end
+    end else if (write) begin
+      fresh_q <= 1'b0;
+      index_q <= line_start + line_count;
+      lines_left_q <= lines_allowed - 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!busy_q && rec_pop) wrec_q <= head;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      rr_q <= '0;
+    end else if (write) begin
+      rr_q <= (rr_q == SLOT_W'(UOC_WAYS - 1)) ? '0 : rr_q + SLOT_W'(1);
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused;
+  assign unused = ^{lane_stop_in, rec_q[0].line_way};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
