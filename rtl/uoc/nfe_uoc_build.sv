@@ -64,11 +64,28 @@ module nfe_uoc_build
   logic [REC_COUNT_W-1:0] rec_count_q;
   logic rec_push;
   logic rec_pop;
+  logic [REC_COUNT_W-1:0] rec_drop;
   uoc_brec_t head;
   logic head_valid;
+  logic [REC_PTR_W-1:0] head_at;
 
-  assign head = rec_q[rec_rd_q];
-  assign head_valid = (rec_count_q != '0);
+  // the record of the decoder's block; records in front of it belong to blocks that never
+  // reached the decoder output whole, and a block without a record is not built
+  always_comb begin
+    head_valid = 1'b0;
+    head_at = rec_rd_q;
+    for (int k = REC_DEPTH - 1; k >= 0; k--) begin
+      logic [REC_PTR_W-1:0] at;
+      at = rec_rd_q + REC_PTR_W'(k);
+      if ((REC_COUNT_W'(k) < rec_count_q) && (rec_q[at].ftq_idx == build.ftq_idx)) begin
+        head_valid = 1'b1;
+        head_at = at;
+      end
+    end
+  end
+
+  assign head = rec_q[head_at];
+  assign rec_drop = REC_COUNT_W'(REC_PTR_W'(head_at - rec_rd_q)) + REC_COUNT_W'(1);
   assign rec_push = brec_push_i && !flush && (rec_count_q != REC_COUNT_W'(REC_DEPTH));
 
   always_ff @(posedge clk_i) begin
@@ -78,8 +95,8 @@ module nfe_uoc_build
       rec_count_q <= '0;
     end else begin
       if (rec_push) rec_wr_q <= rec_wr_q + REC_PTR_W'(1);
-      if (rec_pop) rec_rd_q <= rec_rd_q + REC_PTR_W'(1);
-      rec_count_q <= rec_count_q + REC_COUNT_W'(rec_push) - REC_COUNT_W'(rec_pop);
+      if (rec_pop) rec_rd_q <= head_at + REC_PTR_W'(1);
+      rec_count_q <= rec_count_q + REC_COUNT_W'(rec_push) - (rec_pop ? rec_drop : '0);
     end
   end
 
@@ -107,7 +124,7 @@ module nfe_uoc_build
   uoc_brec_t wrec_q;
 
   assign take = build.valid && build.ready;
-  assign mine = take && head_valid && (build.ftq_idx == head.ftq_idx);
+  assign mine = take && head_valid;
   assign rec_pop = mine && build.block_end && !flush;
 
   logic [6:0] first_window;
@@ -155,10 +172,13 @@ module nfe_uoc_build
       lane_parcel[lane] = parcel;
       lane_slot[lane] = position;
 
-      // a window ends before a fault, a fused pair crossing it, a page crossing, and a
-      // straddling tail in another line that its own block does not hold
+      // a window ends before a fault, a fused pair crossing it, a page crossing, a straddling
+      // tail in another line that its own block does not hold, and an unfused LUI or AUIPC
+      // ending its block, whose ADDI the next block may hold
       keep = !uop.fault && !(uop.fused && (parcel[3:0] >= 4'd14)) && !(over && page_end) &&
-          !(over && part) && !(over && (reach > block_last) && first_window[0]);
+          !(over && part) && !(over && (reach > block_last) && first_window[0]) &&
+          !(uop.last && !uop.fused && !uop.rvc && (uop.instr[11:7] != '0) &&
+            ((uop.instr[6:0] == 7'b0110111) || (uop.instr[6:0] == 7'b0010111)));
       if (build.uop_v[lane] && ok) begin
         if (uop.fault) stop_next = 2'b11;
         if (!keep) stop_next[part] = 1'b1;
