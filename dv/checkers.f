@@ -11,3 +11,4 @@ dv/checkers/nfe_uopq_chk.sv
 dv/checkers/nfe_fifo_chk.sv
 dv/checkers/nfe_skid_chk.sv
 dv/checkers/nfe_arb_rr_chk.sv
+dv/checkers/nfe_uoc_chk.sv

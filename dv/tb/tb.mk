@@ -14,6 +14,9 @@ TB_FTQ_CYCLES ?= 200000
 TB_ICACHE_SEEDS ?= 1 2 3
 TB_ICACHE_CYCLES ?= 100000
 TB_DECODE_SEEDS ?= 1 2
+TB_UOC_SETS ?= 64 16
+TB_UOC_SEEDS ?= 1 2 3 4
+TB_UOC_CYCLES ?= 20000
 
 TB_FTQ_SRC = $(TB_BASE) $(call TB_LIST,rtl/common.f) $(call TB_LIST,rtl/ftq.f) rtl/ftq.f \
   dv/checkers/nfe_ftq_chk.sv dv/tb/ftq/tb_ftq.sv dv/tb/tb.mk
@@ -35,9 +38,9 @@ define tb_summary
 	else echo "$(2): FAIL $$fail of $$((pass + fail)) runs, first: $$first"; exit 1; fi
 endef
 
-.PHONY: tb tb-ftq tb-icache tb-decode
+.PHONY: tb tb-ftq tb-icache tb-decode tb-uoc
 
-tb: tb-ftq tb-icache tb-decode
+tb: tb-ftq tb-icache tb-decode tb-uoc
 
 $(TB_BUILD)/ftq/depth%/tb_ftq: $(TB_FTQ_SRC)
 	@mkdir -p $(@D)
@@ -127,3 +130,30 @@ tb-directed: $(foreach bench,$(TB_DIRECTED),$(TB_BUILD)/directed/$(bench).built)
 	  $(TB_BUILD)/directed/$$bench/V$$bench > $(TB_BUILD)/directed/$$bench/run.log 2>&1; \
 	  grep -q "^PASS $$bench" $(TB_BUILD)/directed/$$bench/run.log || { status=1; echo "tb-directed: FAIL $$bench"; }; \
 	done; [ $$status -eq 0 ] && echo "tb-directed: PASS"
+
+# micro-op cache: random traffic with invalidations, fences, resets and parity flips, a warm
+# random program, and a loop of taken blocks whose hit rate must reach 70 percent
+TB_UOC_SRC = $(TB_BASE) $(call TB_LIST,rtl/common.f) $(call TB_LIST,rtl/uoc.f) rtl/uoc.f \
+  dv/checkers/nfe_uoc_chk.sv dv/tb/uoc/tb_uoc.sv dv/tb/tb.mk
+
+$(TB_BUILD)/uoc/sets%/tb_uoc: $(TB_UOC_SRC)
+	@mkdir -p $(@D)
+	@$(TB_VERILATOR) --binary $(TB_VFLAGS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+	  --top-module tb_uoc -GUOC_SETS=$* -Mdir $(@D) -o tb_uoc \
+	  $(TB_BASE) -f rtl/common.f -f rtl/uoc.f dv/checkers/nfe_uoc_chk.sv dv/tb/uoc/tb_uoc.sv \
+	  > $(@D)/build.log 2>&1 \
+	  || { echo "tb-uoc: FAIL, $* sets do not build (see $(@D)/build.log)"; exit 1; }
+
+tb-uoc: $(foreach sets,$(TB_UOC_SETS),$(TB_BUILD)/uoc/sets$(sets)/tb_uoc)
+	@rm -f $(TB_BUILD)/uoc/run_*.log
+	@for sets in $(TB_UOC_SETS); do \
+	  for seed in $(TB_UOC_SEEDS); do \
+	    for mode in random warm; do \
+	      $(TB_BUILD)/uoc/sets$$sets/tb_uoc +seed=$$seed +cycles=$(TB_UOC_CYCLES) +mode=$$mode \
+	        > $(TB_BUILD)/uoc/run_sets$${sets}_$${mode}_seed$$seed.log 2>&1; \
+	    done; \
+	    $(TB_BUILD)/uoc/sets$$sets/tb_uoc +seed=$$seed +cycles=$(TB_UOC_CYCLES) +mode=loop +min_hit=70 \
+	      > $(TB_BUILD)/uoc/run_sets$${sets}_loop_seed$$seed.log 2>&1; \
+	  done; \
+	done
+	@$(call tb_summary,$(TB_BUILD)/uoc/run_*.log,tb-uoc)

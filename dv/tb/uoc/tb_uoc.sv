@@ -466,7 +466,14 @@ module tb_uoc
     redirect_wait = 0;
   endtask
 
+  longint unsigned loop_target[8];
+  int unsigned loop_next;
+
   function automatic longint unsigned random_target();
+    if (mode == "loop") begin
+      loop_next = (loop_next + 1) % 8;
+      return loop_target[loop_next];
+    end
     return REGION_LO + 2 * longint'(below(int'((REGION_HI - REGION_LO) / 2) - 8));
   endfunction
 
@@ -486,12 +493,12 @@ module tb_uoc
     limit = (page_left < 16) ? page_left : 16;
     first = (have_prev && prev.fall_through && !pc_is_target) ? prev.next_first : start;
     if (first < start) first = start;
-    end_off = (below(10) < 7) ? limit - 1 : below(limit);
+    end_off = (below(10) < 7 || mode == "loop") ? limit - 1 : below(limit);
     taken = 0;
     kind = BR_NONE;
     target = 0;
     probe = make_block(idx_next, start, limit - 1, 0, BR_NONE, 0, 0, first);
-    if (below(100) < 40) begin
+    if (below(100) < ((mode == "loop") ? 100 : 40)) begin
       for (int i = 0; i < int'(probe.count); i++) begin
         if (probe.uops[i].br != BR_NONE && !taken) begin
           int unsigned span;
@@ -512,6 +519,8 @@ module tb_uoc
       b.taken = 1;
       b.kind = BR_JUMP;
       b.target = random_target();
+      b.branch_ok = (b.uops[b.count-1].br == BR_JUMP) && !b.uops[b.count-1].fused &&
+          (b.uops[b.count-1].offset + (b.uops[b.count-1].rvc ? 1 : 2) - 1 == b.end_off);
       b.correct = !b.branch_ok;
       b.uops[b.count-1].pred_taken = 1'b1;
       b.uops[b.count-1].pred_target = VA_W'(b.target);
@@ -973,6 +982,7 @@ module tb_uoc
   endtask
 
   bit trace;
+  int unsigned min_hit;
 
   always @(posedge clk) begin
     if (trace) begin
@@ -1004,6 +1014,7 @@ module tb_uoc
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    if (!$value$plusargs("min_hit=%d", min_hit)) min_hit = 0;
     rng = 64'h9e37_79b9_7f4a_7c15 ^ (longint'(seed) << 17) ^ longint'(seed);
     void'(rnd());
     errors = 0;
@@ -1020,7 +1031,9 @@ module tb_uoc
     p_flip = 2;
     p_fault = 5;
     p_stale = 60;
-    if (mode == "warm") begin
+    for (int i = 0; i < 8; i++) loop_target[i] = REGION_LO + 64'h40 * i + 2 * below(16);
+    loop_next = 0;
+    if (mode == "warm" || mode == "loop") begin
       p_evict = 0;
       p_stray = 0;
       p_redirect = 0;
@@ -1067,7 +1080,7 @@ module tb_uoc
       @(negedge clk);
     end
     $display("%s tb_uoc seed=%0d mode=%s sets=%0d cycles=%0d pops=%0d hits=%0d (%0d%%) s5=%0d uops=%0d must_miss=%0d resets=%0d fences=%0d sfences=%0d corrections=%0d flips=%0d",
-             (errors == 0 && hits > 0) ? "PASS" : "FAIL", seed, mode, UOC_SETS, cycles, pops, hits,
+             (errors == 0 && hits > 0 && (mode != "loop" || hits * 100 >= pops * min_hit)) ? "PASS" : "FAIL", seed, mode, UOC_SETS, cycles, pops, hits,
              pops == 0 ? 0 : hits * 100 / pops, s5_hits, streamed_uops, must_miss_seen, resets,
              fences, sfences, corrections, flips);
     $finish;

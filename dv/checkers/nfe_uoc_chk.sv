@@ -1,0 +1,273 @@
+module nfe_uoc_chk
+  import nfe_pkg::*;
+  import nfe_uoc_pkg::*;
+#(
+    parameter int unsigned SETS = 64,
+    localparam int unsigned SET_W = $clog2(SETS)
+) (
+    input logic clk_i,
+    input logic rst_i,
+
+    input logic redirect_valid_i,
+    input logic redirect_flush_all_i,
+    input redirect_cause_e redirect_cause_i,
+
+    input logic inval_valid_i,
+    input logic inval_all_i,
+    input logic [IC_SET_W-1:0] inval_set_i,
+    input logic [IC_WAY_W-1:0] inval_way_i,
+
+    input logic lookup_valid_i,
+    input ftq_idx_t lookup_idx_i,
+    input vaddr_t lookup_start_i,
+    input logic lookup_cross_i,
+    input logic [1:0][IC_WAY_W-1:0] lookup_way_i,
+
+    input logic dec_valid_i,
+    input logic dec_pop_i,
+    input logic dec_hit_i,
+    input ftq_idx_t dec_idx_i,
+
+    input logic stream_valid_i,
+    input logic stream_ready_i,
+    input logic [UOPQ_IN_W-1:0] stream_uop_v_i,
+    input ftq_idx_t stream_idx_i,
+    input logic stream_block_end_i,
+    input logic out_busy_i,
+    input logic out_keep_i,
+
+    input logic ev_miss_i,
+
+    input logic [SETS-1:0][UOC_WAYS-1:0] tag_valid_i,
+    input uoc_tag_t [SETS-1:0][UOC_WAYS-1:0] tag_i,
+
+    input logic t2_valid_i,
+    input vaddr_t t2_start_i,
+    input logic [1:0][IC_WAY_W-1:0] t2_line_way_i,
+    input ways_t [1:0] t2_use_i,
+    input uoc_tag_t [1:0][UOC_WAYS-1:0] t2_tag_i,
+
+    input logic [2:0] dq_count_i,
+    input logic dq_push_i,
+    input logic brec_push_i,
+    input logic [3:0] brec_count_i,
+
+    input ways_t [1:0] rd_en_i,
+    input logic wr_valid_i,
+    input logic [SET_W-1:0] wr_set_i,
+    input logic [SLOT_W-1:0] wr_way_i
+);
+
+  localparam int unsigned IDS = 64;
+
+  // line reports of the last cycle
+  logic report_q;
+  logic report_all_q;
+  logic [IC_SET_W-1:0] report_set_q;
+  logic [IC_WAY_W-1:0] report_way_q;
+  logic fence_q;
+
+  always_ff @(posedge clk_i) begin
+    report_q <= !rst_i && inval_valid_i;
+    report_all_q <= inval_all_i;
+    report_set_q <= inval_set_i;
+    report_way_q <= inval_way_i;
+    fence_q <= !rst_i && redirect_valid_i && (redirect_cause_i == CAUSE_FENCE_I);
+  end
+
+  // inclusion: after a report no valid line names the reported I-cache line
+  logic named_after_report;
+  logic valid_after_fence;
+
+  always_comb begin
+    named_after_report = 1'b0;
+    valid_after_fence  = 1'b0;
+    for (int s = 0; s < SETS; s++) begin
+      for (int w = 0; w < UOC_WAYS; w++) begin
+        logic [IC_SET_W-1:0] line_set;
+        line_set = {tag_i[s][w].vtag[2:0], 3'(s >> 1)};
+        if (tag_valid_i[s][w] && report_q && !report_all_q &&
+            (((line_set == report_set_q) && (tag_i[s][w].way_a == report_way_q)) ||
+             (tag_i[s][w].has_b && ((line_set + IC_SET_W'(1)) == report_set_q) &&
+              (tag_i[s][w].way_b == report_way_q)))) begin
+          named_after_report = 1'b1;
+        end
+        if (tag_valid_i[s][w] && ((report_q && report_all_q) || fence_q)) valid_after_fence = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (rst_i) !named_after_report)
+  else $error("nfe_uoc: a valid window names an I-cache line reported last cycle");
+
+  assert property (@(posedge clk_i) disable iff (rst_i) !valid_after_fence)
+  else $error("nfe_uoc: a window is valid after FENCE.I or an invalidate-all report");
+
+  // inclusion: a hit never names a line reported since its lookup
+  logic [IDS-1:0] gone_q;
+  logic [IDS-1:0][IC_SET_W-1:0] line_set_q;
+  logic [IDS-1:0][1:0][IC_WAY_W-1:0] line_way_q;
+  logic [IDS-1:0] cross_q;
+
+  function automatic logic reported(logic [IC_SET_W-1:0] set, logic crosses,
+                                    logic [1:0][IC_WAY_W-1:0] way);
+    return inval_valid_i && (inval_all_i || ((inval_set_i == set) && (inval_way_i == way[0])) ||
+        (crosses && (inval_set_i == (set + IC_SET_W'(1))) && (inval_way_i == way[1])));
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < IDS; i++) begin
+      if (lookup_valid_i && (lookup_idx_i == ftq_idx_t'(i))) begin
+        gone_q[i] <= reported(lookup_start_i[11:6], lookup_cross_i, lookup_way_i);
+        line_set_q[i] <= lookup_start_i[11:6];
+        line_way_q[i] <= lookup_way_i;
+        cross_q[i] <= lookup_cross_i;
+      end else if (reported(line_set_q[i], cross_q[i], line_way_q[i])) begin
+        gone_q[i] <= 1'b1;
+      end
+    end
+  end
+
+  logic pop;
+
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      dec_valid_i && dec_pop_i && dec_hit_i |-> !gone_q[dec_idx_i] &&
+      !reported(line_set_q[dec_idx_i], cross_q[dec_idx_i], line_way_q[dec_idx_i]))
+  else $error("nfe_uoc: hit on a block whose I-cache line was reported since its lookup");
+
+  // a matching window names the lines that the block's own I-cache read found
+  logic way_mismatch;
+
+  always_comb begin
+    way_mismatch = 1'b0;
+    for (int w = 0; w < UOC_WAYS; w++) begin
+      if (t2_use_i[0][w] && (t2_tag_i[0][w].way_a != t2_line_way_i[0])) way_mismatch = 1'b1;
+      if (t2_use_i[1][w] &&
+          (t2_tag_i[1][w].way_a != (t2_start_i[5] ? t2_line_way_i[1] : t2_line_way_i[0]))) begin
+        way_mismatch = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (rst_i) t2_valid_i |-> !way_mismatch)
+  else $error("nfe_uoc: a matching window names another I-cache way than the block's lookup");
+
+  // decisions in lookup order
+  ftq_idx_t order_q[$];
+
+  assign pop = dec_valid_i && dec_pop_i;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || redirect_valid_i) begin
+      order_q.delete();
+    end else begin
+      if (pop) begin
+        assert (order_q.size() > 0 && order_q[0] == dec_idx_i)
+        else $error("nfe_uoc: decision for block %0d out of lookup order", dec_idx_i);
+        if (order_q.size() > 0) void'(order_q.pop_front());
+      end
+      if (lookup_valid_i) order_q.push_back(lookup_idx_i);
+    end
+  end
+
+  // no stream write without a hit decision
+  logic [IDS-1:0] open_q;
+  ftq_idx_t kept_idx_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      open_q <= '0;
+    end else if (redirect_valid_i) begin
+      open_q <= '0;
+      if (out_keep_i && out_busy_i) open_q[kept_idx_q] <= 1'b1;
+    end else begin
+      if (pop && dec_hit_i) open_q[dec_idx_i] <= 1'b1;
+      if (stream_valid_i && stream_ready_i && stream_block_end_i) open_q[stream_idx_i] <= 1'b0;
+    end
+    if (stream_valid_i) kept_idx_q <= stream_idx_i;
+  end
+
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      stream_valid_i |-> open_q[stream_idx_i] || (pop && dec_hit_i && (dec_idx_i == stream_idx_i)))
+  else $error("nfe_uoc: stream write of block %0d without a hit decision", stream_idx_i);
+
+  // stream lanes packed from lane 0, at least one micro-op per write
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      stream_valid_i |-> (stream_uop_v_i != '0) && ((stream_uop_v_i & (stream_uop_v_i + 1'b1)) == '0))
+  else $error("nfe_uoc: stream lanes not packed");
+
+  assert property (@(posedge clk_i) disable iff (rst_i) !$isunknown(stream_valid_i));
+  assert property (@(posedge clk_i) disable iff (rst_i) !$isunknown(dec_valid_i));
+
+  // a streamed write waits for the queue unchanged
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      stream_valid_i && !stream_ready_i && !redirect_valid_i |=> stream_valid_i || redirect_valid_i)
+  else $error("nfe_uoc: stream write withdrawn");
+
+  assert property (@(posedge clk_i) disable iff (rst_i) ev_miss_i == (pop && !dec_hit_i));
+
+  // queues never overflow
+  assert property (@(posedge clk_i) disable iff (rst_i) dq_count_i <= 3'd4);
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      dq_push_i && (dq_count_i == 3'd4) |-> pop)
+  else $error("nfe_uoc: decision queue overflow");
+  assert property (@(posedge clk_i) disable iff (rst_i) brec_push_i |-> brec_count_i < 4'd8)
+  else $error("nfe_uoc: build record queue full");
+
+  // a data macro is never read and written in one cycle
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    for (genvar way = 0; way < UOC_WAYS; way++) begin : g_way
+      assert property (@(posedge clk_i) disable iff (rst_i)
+          !(rd_en_i[bank][way] && wr_valid_i && (wr_set_i[0] == bank[0]) &&
+            (wr_way_i == SLOT_W'(way))))
+      else $error("nfe_uoc: read and write of one data macro");
+    end
+  end
+
+endmodule
+
+bind nfe_uoc nfe_uoc_chk #(
+    .SETS(UOC_SETS)
+) u_uoc_chk (
+    .clk_i(clk_i),
+    .rst_i(rst_i),
+    .redirect_valid_i(redirect.valid),
+    .redirect_flush_all_i(redirect.flush_all),
+    .redirect_cause_i(redirect.cause),
+    .inval_valid_i(inval.valid),
+    .inval_all_i(inval.all),
+    .inval_set_i(inval.set),
+    .inval_way_i(inval.way),
+    .lookup_valid_i(lookup.valid),
+    .lookup_idx_i(lookup.ftq_idx),
+    .lookup_start_i(lookup.start),
+    .lookup_cross_i(lookup.line_cross),
+    .lookup_way_i(lookup.line_way),
+    .dec_valid_i(align.dec_valid),
+    .dec_pop_i(align.dec_pop),
+    .dec_hit_i(align.dec_hit),
+    .dec_idx_i(align.dec_ftq_idx),
+    .stream_valid_i(stream.valid),
+    .stream_ready_i(stream.ready),
+    .stream_uop_v_i(stream.uop_v),
+    .stream_idx_i(stream.ftq_idx),
+    .stream_block_end_i(stream.block_end),
+    .out_busy_i(out_busy),
+    .out_keep_i(out_keep),
+    .ev_miss_i(ev_miss_o),
+    .tag_valid_i(tag_valid),
+    .tag_i(tag_state),
+    .t2_valid_i(u_decide.t2_valid_q),
+    .t2_start_i(u_decide.t2_q.start),
+    .t2_line_way_i(u_decide.t2_q.line_way),
+    .t2_use_i(u_decide.t2_use),
+    .t2_tag_i(u_decide.t2_tag_q),
+    .dq_count_i(u_decide.count_q),
+    .dq_push_i(u_decide.push),
+    .brec_push_i(u_build.brec_push_i),
+    .brec_count_i(u_build.rec_count_q),
+    .rd_en_i(rd_en),
+    .wr_valid_i(wr_valid),
+    .wr_set_i(wr_set),
+    .wr_way_i(wr_way)
+);
