@@ -228,9 +228,8 @@ module nfe_uoc_decide
   logic prev_hit_q;
   logic prev_taken_q;
   logic prev_skip_q;
-  logic str_valid_q;
-  ftq_idx_t str_idx_q;
-  logic str_straddle_q;
+  logic [FTQ_DEPTH_MAX-1:0] str_valid_q;
+  logic [FTQ_DEPTH_MAX-1:0] str_straddle_q;
 
   logic new_start;
   logic need_str;
@@ -240,13 +239,13 @@ module nfe_uoc_decide
   logic head_gone;
 
   assign new_start = !prev_valid_q || prev_taken_q;
-  assign need_str  = !new_start && !prev_hit_q;
-  assign str_known = str_valid_q && (str_idx_q == prev_idx_q);
+  assign need_str = !new_start && !prev_hit_q;
+  assign str_known = str_valid_q[prev_idx_q];
   assign entry_sel = new_start ? 1'b0 : (prev_hit_q ? prev_skip_q : 1'b1);
   assign head_gone = head.gone || lines_reported(head.start, head.line_cross, head.line_way);
 
   // a decoded fall-through predecessor keeps its successor decoded unless it straddles into it
-  assign head_cand = head.hit[entry_sel] && !head_gone && !(need_str && !str_straddle_q);
+  assign head_cand = head.hit[entry_sel] && !head_gone && !(need_str && !str_straddle_q[prev_idx_q]);
 
   // data of the head, read one cycle earlier
   logic loaded_q;
@@ -418,17 +417,15 @@ module nfe_uoc_decide
     end
   end
 
-  // predecessor state and straddle reports
+  // predecessor state, and straddle reports by block, which align may give before the pop
   always_ff @(posedge clk_i) begin
     if (rst_i || flush) begin
       prev_valid_q <= 1'b0;
-      prev_idx_q <= '0;
-      prev_hit_q <= 1'b0;
+      prev_idx_q   <= '0;
+      prev_hit_q   <= 1'b0;
       prev_taken_q <= 1'b0;
-      prev_skip_q <= 1'b0;
-      str_valid_q <= 1'b0;
-      str_idx_q <= '0;
-      str_straddle_q <= 1'b0;
+      prev_skip_q  <= 1'b0;
+      str_valid_q  <= '0;
     end else begin
       if (pop) begin
         prev_valid_q <= 1'b1;
@@ -437,10 +434,10 @@ module nfe_uoc_decide
         prev_taken_q <= head.taken;
         prev_skip_q  <= align.dec_hit && head.skip_next[entry_sel];
       end
+      if (lookup.valid) str_valid_q[lookup.ftq_idx] <= 1'b0;
       if (align.str_valid) begin
-        str_valid_q <= 1'b1;
-        str_idx_q <= align.str_ftq_idx;
-        str_straddle_q <= align.str_straddle;
+        str_valid_q[align.str_ftq_idx] <= 1'b1;
+        str_straddle_q[align.str_ftq_idx] <= align.str_straddle;
       end
     end
   end
