@@ -123,6 +123,7 @@ module tb_nfe_decode_smoke
   bit stream_offer;
   int hit_pct;
   int hits;
+  int hit_straddles;
 
   // otherwise the second input offers writes for an index the queue never expects, which must wait
   logic uoc_offer;
@@ -721,9 +722,11 @@ module tb_nfe_decode_smoke
     if (real_path) begin
       int first_new;
       bit clean_before;
+      bit straddle_in;
 
       first_new = expected.size();
       clean_before = !fix_pending && !align_stopped && !decode_stopped;
+      straddle_in = part_valid;
       model_block(b);
       // a hit needs a whole block without fault, correction or straddle into the next block
       if (clean_before && !fix_pending && !align_stopped && !decode_stopped && !part_valid &&
@@ -732,6 +735,7 @@ module tb_nfe_decode_smoke
           ) < hit_pct) begin
         current_hit = 1;
         hits++;
+        if (straddle_in) hit_straddles++;
         stage_stream(b.idx, first_new);
       end
     end
@@ -800,6 +804,7 @@ module tb_nfe_decode_smoke
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = READY_PCT;
     if (!$value$plusargs("hit=%d", hit_pct)) hit_pct = 40;
     hits = 0;
+    hit_straddles = 0;
     current_hit = 0;
     stream_offer = 0;
     uoc_offer = 0;
@@ -1015,9 +1020,9 @@ module tb_nfe_decode_smoke
     end
 
     $display(
-        "blocks %0d hits %0d uops %0d fused %0d faults %0d corrections %0d flushes %0d straddles %0d full %0d",
-        fed_blocks, hits, observed, fused_seen, faults_seen, fixes_seen, flushes, straddles,
-        full_cycles);
+        "blocks %0d hits %0d (%0d completing a straddle) uops %0d fused %0d faults %0d corrections %0d flushes %0d straddles %0d full %0d",
+        fed_blocks, hits, hit_straddles, observed, fused_seen, faults_seen, fixes_seen, flushes,
+        straddles, full_cycles);
     if (errors == 0) $display("PASS decode smoke seed %0d", seed);
     else $display("FAIL decode smoke seed %0d: %0d errors", seed, errors);
     $finish;
