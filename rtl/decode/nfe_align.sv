@@ -75,8 +75,6 @@ module nfe_align
   logic [BLOCK_PARCELS-1:0] direct;
   vaddr_t [BLOCK_PARCELS-1:0] target;
   vaddr_t fall_through;
-  vaddr_t fault_pc;
-  logic [PAGE_OFF_W-1:0] fault_page_off;
   logic unused_carry;
 
   // boundaries and cut
@@ -192,8 +190,6 @@ module nfe_align
       .carry_o(unused_carry)
   );
 
-  assign fault_page_off = blk.start[PAGE_OFF_W-1:0] + PAGE_OFF_W'({blk.fault_off, 1'b0});
-  assign fault_pc = {blk.start[VA_W-1:PAGE_OFF_W], fault_page_off};
 
   // instruction boundaries, parcel 0 is a tail after a straddling instruction
   assign tail_first = part_valid_q || tail_done_q || uoc.dec_skip;
@@ -388,7 +384,7 @@ module nfe_align
         group_inst[0].bits  = '0;
         group_inst[0].fault = 1'b1;
         group_inst[0].cause = blk.cause;
-        group_inst[0].tval  = pc_of(blk.start);
+        group_inst[0].tval  = blk.fault_tval;
       end
     end else begin
       group_end = final_group && !partial_capture;
@@ -407,7 +403,7 @@ module nfe_align
               group_inst[lane].rvc   = 1'b0;
               group_inst[lane].fault = 1'b1;
               group_inst[lane].cause = blk.cause;
-              group_inst[lane].tval  = pc_of(fault_pc);
+              group_inst[lane].tval  = blk.fault_tval;
             end
           end
         end

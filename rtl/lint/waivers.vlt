@@ -16,12 +16,6 @@ lint_off -rule VARHIDDEN -file "*rtl/top/nfe_top.sv" -match "*TAGE_TABLES*"
 // the training interface names its set after the package function that computes it
 lint_off -rule VARHIDDEN -file "*rtl/if/nfe_train_if.sv" -match "*btb_set*"
 
-// the micro-op cache is not built, so its size and the line reports meant for it have no reader
-lint_off -rule UNUSEDPARAM -file "*rtl/top/nfe_top.sv" -match "*UOC_SETS*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nfe_inval_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nfe_fetch_block_if.sv" -match "*line_set*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nfe_fetch_block_if.sv" -match "*line_way*"
-
 // observation points read only by the prediction monitor and checkers
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nfe_bpu_ftq_if.sv" -match "*s1_override*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nfe_ftq_ctrl_if.sv" -match "*empty*"
@@ -33,6 +27,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nfe_bpu_ftq_if.sv" -match "*repair_pr
 // OKAY and EXOKAY, SLVERR and DECERR differ only in bit 0, and a fetch treats each pair alike
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nfe_axi_rd_if.sv" -match "*rresp*"
 
-// nfe_align still builds a fault's trap value from the block start and fault offset, so the full
-// trap value of a target beyond 41 bits has no reader yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nfe_fetch_block_if.sv" -match "*fault_tval*"
+// the lines of a delivered block are read by the I-cache testbench only, nfe_uoc takes them at lookup
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nfe_fetch_block_if.sv" -match "*line_set*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nfe_fetch_block_if.sv" -match "*line_way*"

@@ -342,7 +342,11 @@ module nfe_top
 
   // flat micro-op fields
   for (genvar slot = 0; slot < DELIVER_W; slot++) begin : g_uop
-    assign uop_pc_o[slot] = pc_of(uop[slot].pc);
+    // a fault at an address wider than 41 bits carries its full pc in the trap value
+    assign uop_pc_o[slot] = (uop[slot].fault && (uop[slot].tval[PC_W-1:VA_W] != {(PC_W - VA_W){uop[slot].tval[VA_W-1]}})) ?
+        uop[slot].tval : pc_of(
+        uop[slot].pc
+    );
     assign uop_instr_o[slot] = uop[slot].instr;
     assign uop_einstr_o[slot] = uop[slot].einstr;
     assign uop_instr2_o[slot] = uop[slot].instr2;
