@@ -8,9 +8,7 @@ module nfe_event_monitor
     nfe_bpu_ftq_if bpu_ftq,
     nfe_redirect_if redirect,
     nfe_ftq_ctrl_if ftq_ctrl,
-`ifdef NFE_UOC_OBSERVE
     nfe_uoc_align_if uoc_align,
-`endif
     nfe_uop_wr_if uoc_wr
 );
 
@@ -39,17 +37,10 @@ module nfe_event_monitor
   logic [FTQ_IDX_W-1:0] dec_idx;
   logic uoc_present;
 
-`ifdef NFE_UOC_OBSERVE
   assign uoc_present = 1'b1;
   assign dec_pop = uoc_align.dec_pop;
   assign dec_hit = uoc_align.dec_hit;
   assign dec_idx = uoc_align.dec_ftq_idx;
-`else
-  assign uoc_present = 1'b0;
-  assign dec_pop = 1'b0;
-  assign dec_hit = 1'b0;
-  assign dec_idx = '0;
-`endif
 
   // values of the cycle that ends at this edge
   always @(posedge clk_i) begin
@@ -69,8 +60,6 @@ bind nfe_top nfe_event_monitor #(
     .bpu_ftq(u_bpu_ftq_if),
     .redirect(u_redirect_if),
     .ftq_ctrl(u_ftq_ctrl_if),
-`ifdef NFE_UOC_OBSERVE
     .uoc_align(u_uoc_align_if),
-`endif
     .uoc_wr(u_uoc_wr_if)
 );
