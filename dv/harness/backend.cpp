@@ -201,7 +201,8 @@ void Backend::drive(Ports &ports, uint64_t cycle) {
       break;
     }
 
-    if (rng_() % 4 == 0 && slot + 1 < kSlots) slot++;
+    // gaps between commit slots, except for a back end that is always ready and must keep up
+    if (options_.ready_percent < 100 && rng_() % 4 == 0 && slot + 1 < kSlots) slot++;
     Delivered done = head;
     inflight_.pop_front();
     ports.commit_valid[slot] = true;
