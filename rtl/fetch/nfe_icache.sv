@@ -21,7 +21,7 @@ module nfe_icache
   localparam int unsigned WORDS = HALF_W / 32;
   localparam int unsigned PEND_DEPTH = 4;
   localparam int unsigned PEND_COUNT_W = $clog2(PEND_DEPTH + 1);
-  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned HIGH_W = PC_W - VA_W;
 
