@@ -52,7 +52,7 @@ nfe_itlb           built, PMP check not built
 nfe_icache         built, parity not built
 nfe_align          built
 nfe_decode         built
-nfe_uoc            being built
+nfe_uoc            built, with parity; hit rate and delivery measured at the top level
 nfe_uopq           built
 ================== ==============================================================
 
@@ -246,6 +246,95 @@ it.
   looked up at that offset, so one page-crossing instruction does not keep the
   code after it out of the cache.
 
+Storage
+~~~~~~~
+
+Window address bits 5 and up index the sets, so bit 5 picks an even or an odd
+bank and the two windows that a block touches always sit in different banks.
+Tags and valid bits are flops. A line's tag holds the window address above the
+set index, the ASID, the translated, page-level and global bits, the parcel of
+its first micro-op and the parcel after its last one, and per-parcel masks of
+micro-op starts, parcels that continue into the next one, the LUI or AUIPC
+parcels of fused pairs, and branch ends with their kinds. It also holds the
+I-cache way of the line of the window and, for a window in the second half of
+a line whose last micro-op ends in the next line, the way of that line. The
+I-cache sets follow from the window address. Lines of one window in one set
+form one chain of disjoint parcel ranges, in any ways. A parity bit covers the
+tag.
+
+Micro-op data sits in one ``nfe_ram_1rw`` macro per bank and way, one row per
+set of the bank, holding six micro-ops of 197 bits: everything that
+``uop_t`` carries except the PC, offset, FTQ index, last flag and prediction,
+which come from the window and the block, and the fault fields, because a
+fault micro-op is never stored. Each micro-op has its own parity bit. The
+macros are 64 rows deep, the shallowest shape that the wrapper maps, so at
+``UOC_SETS`` 64 half of each macro is unused.
+
+Pipeline
+~~~~~~~~
+
+============ ========================================================================
+cycle        work
+============ ========================================================================
+lookup       tag compare of both windows of the block (``lookup.valid``), ways that
+             a report or a line write touch in the same cycle are ignored
+coverage     tag parity, chain masks, coverage test and cut for the two possible
+             first instructions (the block start, and one parcel later after a
+             straddling instruction), per micro-op the way and slot; data read of
+             the matching ways when the block is next in line
+decision     data parity of the micro-ops the block uses, decision to ``nfe_align``,
+             and on a hit the first group of up to eight micro-ops to the queue
+============ ========================================================================
+
+A redirect therefore reaches the queue head in 5 cycles on a hit: registered
+redirect (0), s0 (1), tag stage and lookup (2), coverage and data read (3),
+decision and queue write (4), head (5). A block of more than eight micro-ops
+takes a second cycle. The stream stage holds one block. A hit decision waits
+until that stage is free, so consecutive hits leave at one block per cycle,
+and a hit waits behind older decoded blocks without stopping the decisions of
+the misses before it.
+
+Decisions are made in fetch order from the state of the previous block. After
+a redirect or a taken block the first instruction is at the block start. After
+a streamed block it follows that block's last micro-op, which the chain's
+continuation mask gives, and ``dec_skip`` passes it to ``nfe_align``. After a
+decoded fall-through block the block misses unless the straddle report of that
+block says that its last instruction continues, in which case it is looked up
+one parcel in. A block with a fault or whose lines a report names between its
+lookup and its decision misses.
+
+Build
+~~~~~
+
+A decoded block's record goes from the decision to a build record queue.
+The build buffer collects the block's micro-ops from the decoder output, up to
+sixteen, and after the last one writes its lines, one per cycle, first the
+window of the block start and then the next one. The first line of a window
+appends to the chain of that window when the chain holds the block's first
+micro-op there or ends where it starts, skipping what the chain already holds,
+and otherwise clears the chain and starts a new one. A chain never exceeds
+three lines. A line goes to an invalid way first, then to ways in turn, never
+to a way that a block between lookup and stream will read, and never to a
+macro whose output a block still uses. A block that arrives while the buffer
+is writing, that faulted, or whose lines were reported is delivered but not
+built. A window ends before a fault, a page-crossing instruction, a fused pair
+whose ADDI starts in the next window, a straddling tail in a line that its own
+block did not read, and an unfused LUI or AUIPC that ends its block.
+
+Errors and fences
+~~~~~~~~~~~~~~~~~
+
+A tag parity error invalidates every line of that window in the set and the
+block misses. A data parity error found at the decision invalidates the
+block's windows and the decision is a miss, so the block is decoded. Because
+data parity is checked before the decision, no error is found after a hit.
+FENCE.I clears every valid bit. SFENCE.VMA clears translated lines whose page
+at their own level matches the address and whose ASID matches, keeping global
+lines for a fence with an ASID, and clears every line when both operands are
+x0. Every redirect drops the decision queue, the build records and the build
+buffer. A predecode correction keeps a hit in the stream stage that was
+decided before the corrected block, because it is older.
+
 Fetch-side handshake
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -283,7 +372,8 @@ straddle report of the previous decoded block, which ``nfe_align`` gives no
 later than the cycle in which it pops that block, so the handshake cannot
 deadlock. A block with a fault never hits. Every redirect empties the decision
 queue, the build buffer and the stream output, because all of them hold blocks
-younger than the named instruction.
+younger than the named instruction. A predecode correction is the exception:
+the stream stage keeps a hit that was decided before the corrected block.
 
 Commit and training
 -------------------
@@ -311,7 +401,7 @@ AXI SLVERR or DECERR                   nothing installed, access fault to a wait
 L2 TLB page or access fault            fault micro-op with the cause and address
 page permission                        fault micro-op
 illegal instruction                    fault micro-op with the instruction bits
-I-cache or UOC parity                  not built yet
+UOC tag or data parity                 window invalidated, block decoded
 PMP                                    not built yet
 ====================================== =========================================================
 
@@ -328,6 +418,7 @@ array               split                  macro
 =================== ====================== ==========================
 BTB                 4 ways x 4 banks       256 x 128
 I-cache data        8 ways x 2 halves      64 x 256
+UOC data            6 ways x 2 banks       64 x 256, 5 per macro
 bimodal             2 slots x 4 banks      flops (1,024 x 2 each)
 =================== ====================== ==========================
 

@@ -69,37 +69,46 @@ fill issued in the cycle of a FENCE.I is also marked discard.
 Builds
 ------
 
-A build records, at its I-cache read in cycle 2, the set and way of the line
-that holds the block's first byte. A block that crosses a line reads its tail
-in the next cycle, and that read records the set and way of the next line when
-the window's last micro-op has bytes in it. This is the case for a 32-bit
-instruction that starts in the last parcel of the line and for a fused LUI or
-AUIPC and ADDI pair whose ADDI lies in the next line. A window never holds an
-instruction that crosses a 4 KiB boundary. It ends before that instruction,
-which is decoded through the decode path every time.
+A build records, at the lookup of its block in the I-cache tag stage, the set
+and way of the line that holds the block's first byte and, when the block
+crosses into the next line, the set and way of that line. The record follows
+the block through the decision queue and, for a decoded block, through the
+build record queue to the build buffer. A window records the line of its first
+byte (way_a). A window in the second half of a line whose last micro-op has
+bytes in the next line records that line too (way_b). Within one block this
+is the lookup's second line. A 32-bit instruction or fused pair whose tail lies
+in another line beyond the end of its own block is not stored, because the
+block's lookup did not read that line, and the window ends before it. A window
+never holds an instruction that crosses a 4 KiB boundary. It ends before that
+instruction, which is decoded through the decode path every time.
 
-Every invalidation report is compared with every recorded way of every build
-in flight, in the fetch stage, in each decode stage and in the build buffer. A
-match drops the build, and the block still flows to the micro-op queue through
-the decode path. A dropped build writes no further UOC line. A line that it
-wrote before the report names every I-cache line its bytes came from, so the
-same report removes it when needed.
+Every invalidation report is compared with every recorded line of every block
+in flight: in the coverage stage, in the decision queue, in the build record
+queue and in the build buffer. A match drops the build, and the block still
+flows to the micro-op queue through the decode path. A dropped build writes no
+further UOC line. A line that it wrote before the report names every I-cache
+line its bytes came from, so the same report removes it when needed.
 
 A build write into a window that already holds a chain (an append, or a
 rebuild of a decoded fall-through block) names the same I-cache way as the
-chain. This follows from the rules above and needs no check in the RTL, but
-the models check it.
+chain. This follows from the rules above and needs no check in the RTL. The
+bound checker asserts it at every tag compare: a matching window names the
+ways that the block's own lookup reports.
 
 A UOC lookup hits only when the block's final end is a micro-op boundary of
-the chain. A block that ends between the LUI and the ADDI of a cached fused
-pair therefore misses.
+the chain or the first parcel of a 32-bit instruction that straddles into the
+next block. A block that ends inside the LUI or AUIPC of a cached fused pair
+therefore misses. An unfused LUI or AUIPC that ends its block is not stored,
+because the next block may hold the ADDI that a longer block would fuse with
+it.
 
 Same-cycle ordering
 -------------------
 
 The tags and valid bits of both caches are flops, so every lookup and compare
 in a cycle sees the values from the start of the cycle. The table gives the
-outcome when two requests meet on one line, way or macro in one cycle.
+outcome when two requests meet on one line, way or macro in one cycle. The
+interface chapter gives the same outcomes at the ports of the unit.
 
 .. list-table::
    :header-rows: 1
@@ -107,28 +116,34 @@ outcome when two requests meet on one line, way or macro in one cycle.
 
    * - Requests in the same cycle
      - Outcome
-   * - report of way w and the fetch I-cache read that hits way w
-     - the read's record is dropped at once, and the block is decoded but not built
+   * - report of way w and the lookup of a block whose lines include way w
+     - the block's record is dropped at once, the block cannot hit and is decoded but not built
+   * - report of way w and the lookup of a block that matches a window naming way w
+     - the window is cleared and the compare ignores it, so the block misses
    * - fill write into way w and the fetch read of way w
-     - the fill write wins and the read is replayed in the next cycle
+     - the fill write wins and the read is replayed in the next cycle (I-cache)
    * - report of way w and a build line write that names way w
-     - the write is suppressed, or the valid clear wins over the valid set
+     - the line is written with its valid bit clear, and the build is dropped
    * - FENCE.I or SFENCE.VMA and a build line write
      - the fence wins and nothing is written
    * - FENCE.I and a fill install
-     - the install is discarded
-   * - build line write into UOC way u and a tag compare that matches way u
-     - the compare does not hit way u and the block goes down the decode path
-   * - build line write into UOC way u and the data read of a hit on way u
-     - the data read keeps the macro and the write waits one cycle
-   * - report that invalidates a window after its tag compare has hit
-     - the hit completes, because replacement and parity leave memory unchanged
-   * - FENCE.I or SFENCE.VMA after a tag compare has hit
-     - the redirect flushes the hit before it reaches the queue
+     - the install is discarded (I-cache)
+   * - build line write into UOC way u and a tag compare in its set
+     - the compare ignores way u, so the block does not hit the new line
+   * - build line write into UOC way u and a data read of way u
+     - the read keeps the macro, and the write waits
+   * - build line write and a way that a block in flight will read
+     - the write takes another way, or waits while every usable way is locked
+   * - report that names a window between its tag compare and the decision
+     - the decision is a miss
+   * - report that names a window after the decision
+     - the hit completes, because replacement and parity leave the data unchanged
+   * - any redirect after the decision
+     - the block in the stream stage is dropped, unless the redirect is a predecode correction of a block decoded after it
 
-The inclusion property is therefore stated at the tag compare. A window that
-hits names a valid I-cache line with the same contents, and a micro-op that
-reaches the queue was read from such a window.
+The inclusion property is therefore stated at the decision. A block that hits
+reads a window whose lines have not been reported since the block's own
+lookup, and a micro-op that reaches the queue was read from such a window.
 
 Models
 ------
@@ -271,15 +286,48 @@ the choice given, and the RTL must follow it.
 * A stream data read keeps its UOC macro over a build write, which waits one
   cycle.
 * An invalidation after the tag compare does not cancel the hit. Only fences
-  and redirects do.
+  and redirects do. The RTL is stricter: a report that names a block's lines
+  before its decision turns the decision into a miss, and only a report after
+  the decision lets the hit complete.
 * A block that the build buffer cannot take, because the buffer is still
   writing, is delivered but not built. The decode path never stalls for the
   build buffer.
 * The queue-space check for the stream path is made at the tag compare, so a
-  hit never stalls between the compare and the queue write.
+  hit never stalls between the compare and the queue write. The RTL differs:
+  the stream stage holds one block, a hit decision waits until that stage is
+  free, and the stage waits for the queue. The models do not cover queue
+  space, so this does not change their results.
 * The UOC replacement may take a valid way while another is free. The models
-  allow either, so the RTL may use any policy.
-* A build that finds a chain of its window writes into that chain's way.
+  allow either, so the RTL may use any policy. The RTL takes an invalid way
+  first, then ways in turn, and never a way that a block in flight will read.
+* A build that finds a chain of its window appends a line in another way when
+  the chain holds the build's first micro-op or ends where it starts.
+  Otherwise it clears the chain and writes a new one.
+
+Formal proof
+------------
+
+``dv/formal/uoc.sby`` runs a bounded SymbiYosys proof (``smtbmc`` with yices)
+of the tag array, the decision stage and the build buffer of ``nfe_uoc`` at
+``UOC_SETS`` 16. The data macros and the stream stage are left out, and their
+outputs are free inputs, because no inclusion property depends on micro-op
+data. Every other input is free, apart from reset in the first cycle. A ghost
+in ``dv/formal/nfe_uoc_formal_top.sv`` numbers lookups in order and remembers,
+per block, whether a report has named one of its lines since the lookup. The
+proof checks three properties:
+
+* in the cycle after a report, no valid line names the reported I-cache line
+  (and none is valid after an invalidate-all report)
+* no hit decision is given for a block whose lines were reported since its
+  lookup
+* no build writes a line for a block whose lines were reported since its
+  lookup
+
+The proof is bounded at a depth of 8 cycles from reset, which takes about a
+minute. A depth of 12 was started and had not finished step 9 after 7 minutes.
+The same properties are concurrent assertions of the bound checker
+``dv/checkers/nfe_uoc_chk.sv``, which runs in every simulation of the unit
+testbench and of the top-level harness.
 
 Counterexamples
 ---------------

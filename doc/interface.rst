@@ -613,4 +613,33 @@ redirect in the cycle a fill returns            the fill is installed, the flush
 two fetches of one line                         one read, both wait for it
 prefetch and demand fetch of one line           one read, the demand fetch waits for the prefetch fill
 commit and redirect in one cycle                commits are handled first, then the redirect
+I-cache line report and a UOC lookup whose      the block misses in the micro-op cache and is decoded, and it is
+block reads that line                           not built
+I-cache line report and a UOC window matched    the window is invalidated and the block misses
+by a lookup in the same cycle
+I-cache line report and a UOC line write that   the line is left invalid and the rest of that build is dropped
+names the reported line
+I-cache line report between a UOC lookup and    the decision is a miss
+its decision
+I-cache line report after a hit decision        the hit is delivered, from data read before the report
+UOC line write and a lookup of the same set     the lookup ignores the written way
+UOC line write and a data read of its macro     the read is done, the write waits
+FENCE.I or SFENCE.VMA and a UOC build           the build is dropped and writes nothing
+predecode correction and a hit decided before   the hit is delivered
+the corrected block
 =============================================== ================================================================
+
+Micro-op cache
+~~~~~~~~~~~~~~
+
+No micro-op is delivered from a window whose bytes are no longer valid in the
+I-cache or whose translation was fenced. A micro-op delivered from the
+micro-op cache equals what the decode path delivers for the same block, and
+the micro-op queue cannot tell the two paths apart. A block is streamed only
+when the decision observed at ``u_uoc_align_if.dec_pop`` says so, and a block
+whose fetch faulted, whose taken end is not a stored branch of the predicted
+kind, whose end falls inside a fused pair, or whose end lies before its first
+instruction is always decoded. A fall-through block after a decoded block is
+decoded too, unless the decoded block ended with an instruction that continues
+into it. The UOC miss event (bit 3 of ``event_o``) counts the blocks decoded
+this way.

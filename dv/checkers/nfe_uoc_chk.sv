@@ -211,8 +211,9 @@ module nfe_uoc_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
       dq_push_i && (dq_count_i == 3'd4) |-> pop)
   else $error("nfe_uoc: decision queue overflow");
-  assert property (@(posedge clk_i) disable iff (rst_i) brec_push_i |-> brec_count_i < 4'd8)
-  else $error("nfe_uoc: build record queue full");
+  assert property (@(posedge clk_i) disable iff (rst_i) brec_count_i <= 4'd8)
+  else $error("nfe_uoc: build record queue overflow");
+  cover property (@(posedge clk_i) disable iff (rst_i) brec_push_i && brec_count_i == 4'd8);
 
   // a data macro is never read and written in one cycle
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank

@@ -64,6 +64,7 @@ module nfe_uoc_build
   logic [REC_COUNT_W-1:0] rec_count_q;
   logic rec_push;
   logic rec_pop;
+  logic rec_full;
   logic [REC_COUNT_W-1:0] rec_drop;
   uoc_brec_t head;
   logic head_valid;
@@ -86,7 +87,9 @@ module nfe_uoc_build
 
   assign head = rec_q[head_at];
   assign rec_drop = REC_COUNT_W'(REC_PTR_W'(head_at - rec_rd_q)) + REC_COUNT_W'(1);
-  assign rec_push = brec_push_i && !flush && (rec_count_q != REC_COUNT_W'(REC_DEPTH));
+  // a full queue drops its oldest record, whose block then is not built
+  assign rec_push = brec_push_i && !flush;
+  assign rec_full = (rec_count_q == REC_COUNT_W'(REC_DEPTH)) && !rec_pop;
 
   always_ff @(posedge clk_i) begin
     if (rst_i || flush) begin
@@ -95,8 +98,12 @@ module nfe_uoc_build
       rec_count_q <= '0;
     end else begin
       if (rec_push) rec_wr_q <= rec_wr_q + REC_PTR_W'(1);
-      if (rec_pop) rec_rd_q <= head_at + REC_PTR_W'(1);
-      rec_count_q <= rec_count_q + REC_COUNT_W'(rec_push) - (rec_pop ? rec_drop : '0);
+      if (rec_pop) begin
+        rec_rd_q <= head_at + REC_PTR_W'(1);
+      end else if (rec_push && rec_full) begin
+        rec_rd_q <= rec_rd_q + REC_PTR_W'(1);
+      end
+      rec_count_q <= rec_count_q + REC_COUNT_W'(rec_push && !rec_full) - (rec_pop ? rec_drop : '0);
     end
   end
 

@@ -250,7 +250,7 @@ module tb_uoc
     return uop;
   endfunction
 
-  // one fetch block with what the rules expect of it
+  // one fetch block with what the rules want of it
   typedef struct {
     int unsigned idx;
     longint unsigned start;
@@ -268,6 +268,7 @@ module tb_uoc
     bit fall_through;
     bit correct;
     bit redirect_after;
+    int unsigned want;
   } block_t;
 
   function automatic block_t make_block(int unsigned idx, longint unsigned start, int unsigned end_off,
@@ -290,6 +291,7 @@ module tb_uoc
     b.fall_through = !taken;
     b.correct = 0;
     b.redirect_after = 0;
+    b.want = 0;
     last = start + 2 * end_off;
     va = first;
     b.next_first = start + 2 * (end_off + 1);
@@ -690,8 +692,41 @@ module tb_uoc
       pending_valid = 0;
     end
 
+    // forced events of the directed scenarios
+    if (force_evict) begin
+      force_evict = 0;
+      if (line_here.exists(force_evict_line) && line_here[force_evict_line]) evict(force_evict_line);
+    end
+    if (force_redirect || force_fence || force_sfence) begin
+      r_valid = 1;
+      r_flush_all = 1;
+      r_idx = ftq_idx_t'(last_pop_valid ? last_pop_idx : 0);
+      if (force_fence) begin
+        r_cause = CAUSE_FENCE_I;
+        rep_valid = 1;
+        rep_all = 1;
+        fences++;
+      end else if (force_sfence) begin
+        r_cause = CAUSE_SFENCE_VMA;
+        r_rs1_zero = 0;
+        r_rs2_zero = 1;
+        r_vaddr = force_sfence_va;
+        remap(asid_now, vpage_index(force_sfence_va));
+        if (map_global[vpage_index(force_sfence_va)]) begin
+          map_pa[3-asid_now][vpage_index(force_sfence_va)] = map_pa[asid_now][vpage_index(force_sfence_va)];
+        end
+        if (force_sfence_va < 64'h2000) fill_plain(64'h1f00, 64'h2000);
+        else fill_plain(64'h2000, 64'h2100);
+        sfences++;
+      end
+      force_redirect = 0;
+      force_fence = 0;
+      force_sfence = 0;
+    end
+
     // redirects
-    if (!rst && correction_wait != 0) begin
+    if (!rst && r_valid) begin
+    end else if (!rst && correction_wait != 0) begin
       correction_wait--;
       if (correction_wait == 0) begin
         r_valid = 1;
@@ -754,6 +789,7 @@ module tb_uoc
 
     if (r_valid && r_flush_all) begin
       model_flush();
+      dec_wait = 0;
       idx_next = (int'(r_idx) + 1) % RING;
       pc_next = random_target();
       pc_is_target = 1;
@@ -805,15 +841,24 @@ module tb_uoc
 
     // lookup
     if (!rst && !r_valid && !issue_stop && issued.size() < 3 && chance(p_lookup)) begin
-      if (!pending_valid) begin
+      if (!pending_valid && directed) begin
+        if (script.size() > 0) begin
+          script_block(pending);
+          pending_valid = 1;
+        end
+      end else if (!pending_valid) begin
         next_block(pending);
         pending_valid = 1;
       end
-      if (lines_ready(pending)) begin
+      if (pending_valid && lines_ready(pending)) begin
         drive_lookup(pending);
         issued.push_back(pending);
         pending_valid = 0;
         if (pending.fault || pending.correct || pending.redirect_after) issue_stop = 1;
+        if (report_with_lookup && !rep_valid) begin
+          evict(translate(pending.start) >> 6);
+          report_with_lookup = 0;
+        end
       end
     end
 
@@ -840,6 +885,9 @@ module tb_uoc
         pops++;
         last_pop_valid = 1;
         last_pop_idx = head.idx;
+        if (head.want == 1 && !align_if.dec_hit) fail($sformatf("block %0d at %0h missed, expected a hit", head.idx, head.start));
+        if (head.want == 2 && align_if.dec_hit) fail($sformatf("block %0d at %0h hit, expected a miss", head.idx, head.start));
+        if (head.want != 0) checks++;
         if (align_if.dec_hit) begin
           hits++;
           if (must_miss) fail($sformatf("block %0d at %0h hit but must miss", head.idx, head.start));
@@ -860,6 +908,7 @@ module tb_uoc
         if (head.fault || head.redirect_after) redirect_wait = 3;
         order.push_back(head);
         order_hit.push_back(align_if.dec_hit);
+        if (directed && !align_if.dec_hit) dec_wait = dec_delay;
         last_popped = head;
         last_popped_valid = 1;
         last_popped_hit = align_if.dec_hit;
@@ -873,7 +922,8 @@ module tb_uoc
     if (!rst && order.size() > 0 && !(r_valid && r_flush_all)) begin
       if (order_hit[0]) begin
         stream_ready = chance(p_ready) && (stream_if.ftq_idx == ftq_idx_t'(order[0].idx));
-      end else if (dec_stall > 0) begin
+      end else if (dec_stall > 0 || (directed && dec_wait > 0)) begin
+        if (dec_wait > 0) dec_wait--;
         dec_stall--;
       end else begin
         int unsigned n;
@@ -893,7 +943,7 @@ module tb_uoc
           void'(order.pop_front());
           void'(order_hit.pop_front());
         end
-        dec_stall = below(3);
+        dec_stall = directed ? dec_delay : below(3);
       end
     end
 
@@ -984,6 +1034,179 @@ module tb_uoc
   bit trace;
   int unsigned min_hit;
 
+  // directed scenarios: scripted blocks, forced events and expected outcomes
+  typedef struct {
+    longint unsigned start;
+    int unsigned end_off;
+    int unsigned want;
+  } step_t;
+
+  bit directed;
+  step_t script[$];
+  bit report_with_lookup;
+  int unsigned dec_delay;
+  int unsigned dec_wait;
+  longint unsigned checks;
+
+  task automatic script_block(output block_t b);
+    step_t next;
+    next = script.pop_front();
+    b = make_block(idx_next, next.start, next.end_off, 0, BR_NONE, 0, 0, next.start);
+    b.want = next.want;
+    idx_next = (idx_next + 1) % RING;
+  endtask
+
+  task automatic tick(int unsigned n);
+    repeat (n) begin
+      step();
+      @(negedge clk);
+      cycle++;
+    end
+  endtask
+
+  // a redirect before every scripted block makes each one a redirect target
+  task automatic run_block(longint unsigned start, int unsigned end_off, int unsigned want);
+    step_t next;
+    force_redirect = 1;
+    tick(1);
+    next.start = start;
+    next.end_off = end_off;
+    next.want = want;
+    script.push_back(next);
+    tick(40);
+  endtask
+
+  task automatic put32(longint unsigned va, logic [31:0] bits);
+    mem[translate(va) >> 1] = bits[15:0];
+    mem[(translate(va) >> 1) + 1] = bits[31:16];
+  endtask
+
+  task automatic put16(longint unsigned va, logic [15:0] bits);
+    mem[translate(va) >> 1] = bits;
+  endtask
+
+  // plain instructions over a range: RVC adds and 32-bit ALU operations
+  task automatic fill_plain(longint unsigned from, longint unsigned upto);
+    void'(parcel_at(translate(from)));
+    void'(parcel_at(translate(upto)));
+    for (longint unsigned va = from; va < upto; va += 2) put16(va, 16'h0505);
+  endtask
+
+  task automatic evict_va(longint unsigned va);
+    force_evict = 1;
+    force_evict_line = translate(va) >> 6;
+    tick(1);
+  endtask
+
+  bit force_redirect;
+  bit force_evict;
+  longint unsigned force_evict_line;
+  bit force_fence;
+  bit force_sfence;
+  longint unsigned force_sfence_va;
+
+  task automatic scenario(string name);
+    directed = 1;
+    fill_plain(64'h1f00, 64'h2100);
+    case (name)
+      "uoc_incl_cross_line_evict", "uoc_build_tail_way_in_decode",
+      "uoc_incl_cross_line_build_drop": begin
+        // block 1f70..1f8e reads lines 1f40 and 1f80, its 32-bit instruction at 1f7e ends in 1f80
+        put32(64'h1f7e, 32'h0031_8133);
+        if (name == "uoc_incl_cross_line_evict") begin
+          run_block(64'h1f70, 15, 2);
+          run_block(64'h1f70, 15, 1);
+          evict_va(64'h1f80);
+          run_block(64'h1f70, 15, 2);
+        end else begin
+          dec_delay = 6;
+          force_redirect = 1;
+          tick(1);
+          script.push_back('{64'h1f70, 15, 2});
+          tick(4);
+          evict_va(64'h1f80);
+          tick(40);
+          run_block(64'h1f70, 15, 2);
+        end
+      end
+      "uoc_build_report_in_read_cycle": begin
+        run_block(64'h1f00, 15, 2);
+        report_with_lookup = 1;
+        run_block(64'h1f20, 15, 2);
+        run_block(64'h1f20, 15, 2);
+        run_block(64'h1f20, 15, 1);
+        run_block(64'h1f00, 15, 0);
+      end
+      "uoc_incl_build_parity_drop", "uoc_build_report_while_tail_waits": begin
+        dec_delay = 6;
+        force_redirect = 1;
+        tick(1);
+        script.push_back('{64'h1f00, 15, 2});
+        tick(3);
+        evict_va(64'h1f00);
+        tick(40);
+        run_block(64'h1f00, 15, 2);
+        run_block(64'h1f00, 15, 1);
+      end
+      "uoc_incl_fence_i_during_build", "uoc_incl_sfence_during_build",
+      "uoc_fence_drops_build_buffer": begin
+        dec_delay = (name == "uoc_fence_drops_build_buffer") ? 0 : 6;
+        force_redirect = 1;
+        tick(1);
+        script.push_back('{64'h1f00, 15, 2});
+        if (name == "uoc_fence_drops_build_buffer") begin
+          // the first of the block's two line writes, then the fence
+          for (int i = 0; i < 30 && !dut.wr_valid; i++) tick(1);
+        end else begin
+          tick(3);
+        end
+        if (name == "uoc_incl_sfence_during_build") force_sfence = 1;
+        else force_fence = 1;
+        force_sfence_va = 64'h1f00;
+        tick(40);
+        run_block(64'h1f00, 15, 2);
+        run_block(64'h1f00, 15, 1);
+      end
+      "uoc_incl_sfence_page_other_line": begin
+        run_block(64'h1f00, 15, 2);
+        run_block(64'h1f00, 15, 1);
+        force_sfence = 1;
+        force_sfence_va = 64'h1fc0;
+        tick(1);
+        run_block(64'h1f00, 15, 2);
+      end
+      "uoc_incl_page_cross_window": begin
+        put32(64'h1ffe, 32'h0031_8133);
+        run_block(64'h1fe0, 15, 2);
+        run_block(64'h1fe0, 15, 2);
+        force_sfence = 1;
+        force_sfence_va = 64'h2000;
+        tick(1);
+        run_block(64'h1fe0, 15, 2);
+      end
+      "uoc_fused_pair_block_end": begin
+        put32(64'h1f40, 32'h1234_52b7);
+        put32(64'h1f44, 32'h0012_8293);
+        run_block(64'h1f40, 7, 2);
+        run_block(64'h1f40, 7, 1);
+        run_block(64'h1f40, 1, 2);
+        run_block(64'h1f40, 3, 0);
+      end
+      "uoc_build_report_meets_write": begin
+        force_redirect = 1;
+        tick(1);
+        script.push_back('{64'h1f00, 15, 2});
+        for (int i = 0; i < 30 && !dut.wr_valid; i++) tick(1);
+        force_evict = 1;
+        force_evict_line = translate(64'h1f00) >> 6;
+        tick(40);
+        run_block(64'h1f00, 15, 2);
+      end
+      default: fail($sformatf("no scenario %s", name));
+    endcase
+    tick(20);
+  endtask
+
   always @(posedge clk) begin
     if (trace) begin
       if (lookup_if.valid)
@@ -1015,6 +1238,15 @@ module tb_uoc
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("min_hit=%d", min_hit)) min_hit = 0;
+    directed = 0;
+    report_with_lookup = 0;
+    dec_delay = 0;
+    dec_wait = 0;
+    checks = 0;
+    force_redirect = 0;
+    force_evict = 0;
+    force_fence = 0;
+    force_sfence = 0;
     rng = 64'h9e37_79b9_7f4a_7c15 ^ (longint'(seed) << 17) ^ longint'(seed);
     void'(rnd());
     errors = 0;
@@ -1075,14 +1307,35 @@ module tb_uoc
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst = 0;
-    for (cycle = 0; cycle < cycles; cycle++) begin
-      step();
-      @(negedge clk);
+    if (mode.substr(0, 3) == "uoc_") begin
+      p_evict = 0;
+      p_stray = 0;
+      p_redirect = 0;
+      p_fence = 0;
+      p_sfence = 0;
+      p_context = 0;
+      p_reset = 0;
+      p_flip = 0;
+      p_fault = 0;
+      p_stale = 0;
+      p_ready = 1000;
+      p_pop = 1000;
+      p_lookup = 1000;
+      map_global[0] = 0;
+      map_global[1] = 0;
+      remap(2, 1);
+      scenario(mode);
+      if (checks == 0) fail("no expectation checked");
+    end else begin
+      for (cycle = 0; cycle < cycles; cycle++) begin
+        step();
+        @(negedge clk);
+      end
     end
-    $display("%s tb_uoc seed=%0d mode=%s sets=%0d cycles=%0d pops=%0d hits=%0d (%0d%%) s5=%0d uops=%0d must_miss=%0d resets=%0d fences=%0d sfences=%0d corrections=%0d flips=%0d",
-             (errors == 0 && hits > 0 && (mode != "loop" || hits * 100 >= pops * min_hit)) ? "PASS" : "FAIL", seed, mode, UOC_SETS, cycles, pops, hits,
+    $display("%s tb_uoc seed=%0d mode=%s sets=%0d cycles=%0d pops=%0d hits=%0d (%0d%%) s5=%0d uops=%0d must_miss=%0d resets=%0d fences=%0d sfences=%0d corrections=%0d flips=%0d checks=%0d",
+             (errors == 0 && (directed || hits > 0) && (mode != "loop" || hits * 100 >= pops * min_hit)) ? "PASS" : "FAIL", seed, mode, UOC_SETS, cycles, pops, hits,
              pops == 0 ? 0 : hits * 100 / pops, s5_hits, streamed_uops, must_miss_seen, resets,
-             fences, sfences, corrections, flips);
+             fences, sfences, corrections, flips, checks);
     $finish;
   end
 
