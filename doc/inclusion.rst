@@ -396,6 +396,16 @@ rumur printed, with unrelated steps left out.
      - tag compare hits a way written in the same cycle
      - Have the build buffer evict the window of line A in the cycle in which a block of line A compares tags. The block must not stream the new window's micro-ops.
 
+Every case above whose name starts with ``uoc_`` is a directed case of the
+micro-op cache testbench (``dv/tb/uoc``, ``make tb-uoc``), run at ``UOC_SETS``
+64 and 16, except ``uoc_evict_meets_tag_compare``, for which no directed case
+was written. The random runs of the same testbench reach that collision, and
+the compare ignores a way written in the same cycle. The testbench drives the
+I-cache reports itself, so a parity error on a line is a report of that line.
+Each case checks the decision of every block it names, a miss or a hit, and
+every streamed micro-op against the testbench's decoder. The two ``icache_``
+cases belong to the I-cache testbench.
+
 Three weakenings gave no counterexample at these sizes. Replaying a fetch read
 that meets a fill write into its way is not needed for inclusion, because the
 report of that install already drops the build. A plain redirect that keeps

@@ -17,6 +17,11 @@ TB_DECODE_SEEDS ?= 1 2
 TB_UOC_SETS ?= 64 16
 TB_UOC_SEEDS ?= 1 2 3 4
 TB_UOC_CYCLES ?= 20000
+TB_UOC_CASES ?= uoc_incl_cross_line_evict uoc_incl_cross_line_build_drop uoc_build_tail_way_in_decode \
+  uoc_build_report_in_read_cycle uoc_incl_build_parity_drop uoc_build_report_while_tail_waits \
+  uoc_incl_fence_i_during_build uoc_incl_sfence_during_build uoc_fence_drops_build_buffer \
+  uoc_incl_sfence_page_other_line uoc_incl_page_cross_window uoc_fused_pair_block_end \
+  uoc_build_report_meets_write
 
 TB_FTQ_SRC = $(TB_BASE) $(call TB_LIST,rtl/common.f) $(call TB_LIST,rtl/ftq.f) rtl/ftq.f \
   dv/checkers/nfe_ftq_chk.sv dv/tb/ftq/tb_ftq.sv dv/tb/tb.mk
@@ -132,7 +137,8 @@ tb-directed: $(foreach bench,$(TB_DIRECTED),$(TB_BUILD)/directed/$(bench).built)
 	done; [ $$status -eq 0 ] && echo "tb-directed: PASS"
 
 # micro-op cache: random traffic with invalidations, fences, resets and parity flips, a warm
-# random program, and a loop of taken blocks whose hit rate must reach 70 percent
+# random program, a loop of taken blocks whose hit rate must reach 70 percent, and the
+# counterexamples of the inclusion models as directed cases
 TB_UOC_SRC = $(TB_BASE) $(call TB_LIST,rtl/common.f) $(call TB_LIST,rtl/uoc.f) rtl/uoc.f \
   dv/checkers/nfe_uoc_chk.sv dv/tb/uoc/tb_uoc.sv dv/tb/tb.mk
 
@@ -154,6 +160,9 @@ tb-uoc: $(foreach sets,$(TB_UOC_SETS),$(TB_BUILD)/uoc/sets$(sets)/tb_uoc)
 	    done; \
 	    $(TB_BUILD)/uoc/sets$$sets/tb_uoc +seed=$$seed +cycles=$(TB_UOC_CYCLES) +mode=loop +min_hit=70 \
 	      > $(TB_BUILD)/uoc/run_sets$${sets}_loop_seed$$seed.log 2>&1; \
+	  done; \
+	  for case in $(TB_UOC_CASES); do \
+	    $(TB_BUILD)/uoc/sets$$sets/tb_uoc +seed=1 +mode=$$case > $(TB_BUILD)/uoc/run_sets$${sets}_$$case.log 2>&1; \
 	  done; \
 	done
 	@$(call tb_summary,$(TB_BUILD)/uoc/run_*.log,tb-uoc)

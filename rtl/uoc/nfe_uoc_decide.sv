@@ -282,7 +282,9 @@ module nfe_uoc_decide
   logic head_ready;
   logic pop_hit;
 
-  assign head_ready = head_valid && (!need_str || str_known) && (!head_cand || head_loaded);
+  // a hit is taken into an idle stream stage or one that empties this cycle
+  assign head_ready = head_valid && (!need_str || str_known) &&
+      (!head_cand || (head_loaded && (!out_busy_i || out_done_i)));
 
   assign align.dec_valid = head_ready && !flush && !rst_i;
   assign align.dec_ftq_idx = head.ftq_idx;
@@ -338,7 +340,8 @@ module nfe_uoc_decide
   logic read_want;
   logic read_go;
 
-  assign out_free_next = (!out_busy_i || out_done_i) && !(pop_hit && !out_load_done_i);
+  // the stream stage keeps its block in registers, so only an unused head read holds the macros
+  assign out_free_next = 1'b1;
 
   always_comb begin
     read_from_queue = 1'b0;
@@ -498,16 +501,13 @@ module nfe_uoc_decide
       logic w;
       w = loaded_bank ^ bank[0];
       if (loaded_q) data_busy_o[bank] = data_busy_o[bank] | loaded_ways[w];
-      if (out_busy_i) begin
-        data_busy_o[bank] = data_busy_o[bank] | out_ways_i[out_set_i[0][0]^bank[0]];
-      end
     end
   end
 
   // the straddle report names a decoded block; its ftq index is all that is kept
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{lookup.line_set, lookup.pred, t2_q.ways, t2_q.hit, t2_q.skip_next, t2_q.count,
+  assign unused = ^{lookup.line_set, lookup.pred, out_load_done_i, t2_q.ways, t2_q.hit, t2_q.skip_next, t2_q.count,
                     t2_q.pick, read_from_queue, dq_q[0].level};
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -58,6 +58,28 @@ module nfe_uoc_stream
   logic [BLOCK_UOP_W-1:0] cur_count;
   uoc_pick_t [BLOCK_UOPS-1:0] cur_pick;
 
+  // micro-ops of the block taken this cycle, from the macro outputs
+  uoc_uop_t [BLOCK_UOPS-1:0] load_data;
+  uoc_uop_t [BLOCK_UOPS-1:0] data_q;
+  uoc_uop_t [BLOCK_UOPS-1:0] cur_data;
+
+  always_comb begin
+    for (int k = 0; k < BLOCK_UOPS; k++) begin
+      logic bank;
+      bank = load_start_i[5] ^ load_pick_i[k].parcel[4];
+      load_data[k] = '0;
+      for (int way = 0; way < UOC_WAYS; way++) begin
+        for (int s = 0; s < LINE_UOPS; s++) begin
+          if ((load_pick_i[k].way == SLOT_W'(way)) && (load_pick_i[k].slot == SLOT_W'(s))) begin
+            load_data[k] = rdata_i[bank][way][s];
+          end
+        end
+      end
+    end
+  end
+
+  // a block taken while the stage is busy waits in the registers; one taken into an idle
+  // stage goes to the queue in the same cycle
   assign cur_valid = busy_q || load_i;
   assign cur_group = busy_q ? group_q : 1'b0;
   assign cur_idx = busy_q ? idx_q : load_idx_i;
@@ -66,6 +88,7 @@ module nfe_uoc_stream
   assign cur_target = busy_q ? target_q : load_target_i;
   assign cur_count = busy_q ? count_q : load_count_i;
   assign cur_pick = busy_q ? pick_q : load_pick_i;
+  assign cur_data = busy_q ? data_q : load_data;
 
   // rebuild the micro-ops of one group
   logic [STREAM_W-1:0] lane_v;
@@ -78,26 +101,18 @@ module nfe_uoc_stream
   always_comb begin
     for (int lane = 0; lane < STREAM_W; lane++) begin
       logic [BLOCK_UOP_W-1:0] position;
-      uoc_pick_t pick;
-      logic bank;
+      logic [OFF_W-1:0] parcel;
       uoc_uop_t stored;
       logic [OFF_W-1:0] offset;
       logic [PAGE_OFF_W-1:0] page_off;
 
       position = {1'b0, cur_group, 3'd0} + BLOCK_UOP_W'(lane);
-      pick = cur_pick[position[3:0]];
-      bank = cur_start[5] ^ pick.parcel[4];
-      stored = '0;
-      for (int way = 0; way < UOC_WAYS; way++) begin
-        for (int s = 0; s < LINE_UOPS; s++) begin
-          if ((pick.way == SLOT_W'(way)) && (pick.slot == SLOT_W'(s)))
-            stored = rdata_i[bank][way][s];
-        end
-      end
-      offset = pick.parcel[3:0] - cur_start[4:1];
+      parcel = cur_pick[position[3:0]].parcel[3:0];
+      stored = cur_data[position[3:0]];
+      offset = parcel - cur_start[4:1];
       page_off = cur_start[PAGE_OFF_W-1:0] + PAGE_OFF_W'({offset, 1'b0});
 
-      lane_v[lane] = cur_valid && (position < cur_count) && !position[4];
+      lane_v[lane] = (position < cur_count) && !position[4];
       lane_uop[lane] = '0;
       lane_uop[lane].pc = {cur_start[VA_W-1:PAGE_OFF_W], page_off};
       lane_uop[lane].instr = stored.instr;
@@ -139,12 +154,17 @@ module nfe_uoc_stream
   logic accept;
 
   assign accept = stream.valid && stream.ready;
-  assign done_o = busy_q && accept && group_end;
+  // from the registers alone, because a new block is taken on this signal
+  assign done_o = busy_q && !redirect.valid && !rst_i && stream.ready &&
+      ({1'b0, count_q} <= {2'b0, group_q, 3'd0} + 6'(STREAM_W));
   assign load_done_o = load_i && !busy_q && accept && group_end;
 
   always_ff @(posedge clk_i) begin
     if (rst_i || flush) begin
       busy_q  <= 1'b0;
+      group_q <= 1'b0;
+    end else if (busy_q && accept && group_end) begin
+      busy_q  <= load_i;
       group_q <= 1'b0;
     end else if (cur_valid) begin
       if (accept) begin
@@ -157,7 +177,8 @@ module nfe_uoc_stream
   end
 
   always_ff @(posedge clk_i) begin
-    if (load_i && !busy_q) begin
+    if (load_i) begin
+      data_q <= load_data;
       idx_q <= load_idx_i;
       start_q <= load_start_i;
       taken_q <= load_taken_i;

@@ -908,7 +908,9 @@ module tb_uoc
         if (head.fault || head.redirect_after) redirect_wait = 3;
         order.push_back(head);
         order_hit.push_back(align_if.dec_hit);
-        if (directed && !align_if.dec_hit) dec_wait = dec_delay;
+        // align and the two decode stages put at least two cycles between the pop and the
+        // first decoded micro-op
+        if (!align_if.dec_hit && decoded_backlog() == 1) dec_wait = 2 + dec_delay;
         last_popped = head;
         last_popped_valid = 1;
         last_popped_hit = align_if.dec_hit;
@@ -922,9 +924,9 @@ module tb_uoc
     if (!rst && order.size() > 0 && !(r_valid && r_flush_all)) begin
       if (order_hit[0]) begin
         stream_ready = chance(p_ready) && (stream_if.ftq_idx == ftq_idx_t'(order[0].idx));
-      end else if (dec_stall > 0 || (directed && dec_wait > 0)) begin
+      end else if (dec_stall > 0 || dec_wait > 0) begin
         if (dec_wait > 0) dec_wait--;
-        dec_stall--;
+        if (dec_stall > 0) dec_stall--;
       end else begin
         int unsigned n;
         n = 1 + below(6);
@@ -1042,6 +1044,7 @@ module tb_uoc
   } step_t;
 
   bit directed;
+  bit scenario_done;
   step_t script[$];
   bit report_with_lookup;
   int unsigned dec_delay;
@@ -1056,12 +1059,9 @@ module tb_uoc
     idx_next = (idx_next + 1) % RING;
   endtask
 
+  // the main loop steps every cycle; a scenario waits and sets flags between the steps
   task automatic tick(int unsigned n);
-    repeat (n) begin
-      step();
-      @(negedge clk);
-      cycle++;
-    end
+    repeat (n) @(posedge clk);
   endtask
 
   // a redirect before every scripted block makes each one a redirect target
@@ -1239,6 +1239,7 @@ module tb_uoc
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("min_hit=%d", min_hit)) min_hit = 0;
     directed = 0;
+    scenario_done = 0;
     report_with_lookup = 0;
     dec_delay = 0;
     dec_wait = 0;
@@ -1324,7 +1325,19 @@ module tb_uoc
       map_global[0] = 0;
       map_global[1] = 0;
       remap(2, 1);
-      scenario(mode);
+      directed = 1;
+      fork
+        begin
+          scenario(mode);
+          scenario_done = 1;
+        end
+        begin
+          for (cycle = 0; !scenario_done && cycle < 5000; cycle++) begin
+            step();
+            @(negedge clk);
+          end
+        end
+      join
       if (checks == 0) fail("no expectation checked");
     end else begin
       for (cycle = 0; cycle < cycles; cycle++) begin
