@@ -289,10 +289,11 @@ decision     data parity of the micro-ops the block uses, decision to ``nfe_alig
 A redirect therefore reaches the queue head in 5 cycles on a hit: registered
 redirect (0), s0 (1), tag stage and lookup (2), coverage and data read (3),
 decision and queue write (4), head (5). A block of more than eight micro-ops
-takes a second cycle. The stream stage holds one block. A hit decision waits
-until that stage is free, so consecutive hits leave at one block per cycle,
-and a hit waits behind older decoded blocks without stopping the decisions of
-the misses before it.
+takes a second cycle. The stream stage holds one block in registers, so the
+data read of the next block runs while it waits for the queue. A hit decision
+waits until that stage is empty or empties in the same cycle, so consecutive
+hits leave at one block per cycle, and a hit waits behind older decoded blocks
+without stopping the decisions of the misses before it.
 
 Decisions are made in fetch order from the state of the previous block. After
 a redirect or a taken block the first instruction is at the block start. After

@@ -294,8 +294,9 @@ the choice given, and the RTL must follow it.
   build buffer.
 * The queue-space check for the stream path is made at the tag compare, so a
   hit never stalls between the compare and the queue write. The RTL differs:
-  the stream stage holds one block, a hit decision waits until that stage is
-  free, and the stage waits for the queue. The models do not cover queue
+  the stream stage holds one block in registers, a hit decision waits until
+  that stage is empty or empties in the same cycle, and the stage waits for
+  the queue. The models do not cover queue
   space, so this does not change their results.
 * The UOC replacement may take a valid way while another is free. The models
   allow either, so the RTL may use any policy. The RTL takes an invalid way
