@@ -402,9 +402,25 @@ module nfe_uoc_build
   assign wr_tag_o = line_tag;
   assign wr_data_o = line_data;
 
-  assign clr_valid_o = write && fresh_q && !append;
+  // a valid victim takes the rest of its own chain with it, so no chain keeps a hole
+  ways_t victim_chain;
+
+  always_comb begin
+    victim_chain = '0;
+    for (int way = 0; way < UOC_WAYS; way++) begin
+      if (bc_valid_i[way] && (bc_tag_i[way].vtag == bc_tag_i[victim].vtag) &&
+          (bc_tag_i[way].translated == bc_tag_i[victim].translated) &&
+          (bc_tag_i[way].asid == bc_tag_i[victim].asid)) begin
+        victim_chain[way] = 1'b1;
+      end
+    end
+    if (!bc_valid_i[victim]) victim_chain = '0;
+  end
+
+  assign clr_valid_o = write && ((fresh_q && !append) || (victim_chain != '0));
   assign clr_set_o = set;
-  assign clr_ways_o = chain & ~(ways_t'(1) << victim);
+  assign clr_ways_o = (((fresh_q && !append) ? chain : '0) | victim_chain) &
+      ~(ways_t'(1) << victim);
 
   logic next_part;
 

@@ -29,6 +29,7 @@ module nfe_uoc_cover
   logic [1:0][WIN_PARCELS:0] bend;
   br_kind_e [1:0][WIN_PARCELS:0] bkind;
   logic [1:0][NEXT_W-1:0] next;
+  logic [1:0][WIN_PARCELS-1:0] held;
   logic [1:0][WIN_PARCELS-1:0][SLOT_W-1:0] owner;
   logic [1:0][WIN_PARCELS-1:0][SLOT_W-1:0] slot;
 
@@ -45,6 +46,7 @@ module nfe_uoc_cover
   always_comb begin
     logic [SLOT_W-1:0] below;
     below = '0;
+    held  = '0;
     for (int window = 0; window < 2; window++) begin
       starts[window] = '0;
       cont[window]   = '0;
@@ -59,9 +61,15 @@ module nfe_uoc_cover
       for (int way = 0; way < UOC_WAYS; way++) begin
         if (use_o[window][way]) begin
           starts[window] = starts[window] | tag_i[window][way].starts;
-          cont[window]   = cont[window] | tag_i[window][way].cont;
-          fint[window]   = fint[window] | tag_i[window][way].fint;
-          bend[window]   = bend[window] | tag_i[window][way].bend;
+          for (int p = 0; p < WIN_PARCELS; p++) begin
+            if ((NEXT_W'(p) >= NEXT_W'(tag_i[window][way].first)) &&
+                (NEXT_W'(p) < tag_i[window][way].next)) begin
+              held[window][p] = 1'b1;
+            end
+          end
+          cont[window] = cont[window] | tag_i[window][way].cont;
+          fint[window] = fint[window] | tag_i[window][way].fint;
+          bend[window] = bend[window] | tag_i[window][way].bend;
           if (tag_i[window][way].next > next[window]) next[window] = tag_i[window][way].next;
           for (int p = 0; p <= WIN_PARCELS; p++) begin
             if (tag_i[window][way].bend[p]) begin
@@ -107,6 +115,23 @@ module nfe_uoc_cover
     // where the second window's part begins after the first window's chain
     assign join_at = from[4] ? '0 : (next[0] - PARCEL_W'(WIN_PARCELS));
 
+    // every parcel from the first micro-op to the end sits in a line of the chain, so a line
+    // lost from the middle of a chain is never bridged
+    logic [1:0] gapless;
+
+    always_comb begin
+      gapless = 2'b11;
+      for (int p = 0; p < WIN_PARCELS; p++) begin
+        if ((PARCEL_W'(p) >= from) && (PARCEL_W'(p) <= last_w0) && !from[4] && !held[0][p]) begin
+          gapless[0] = 1'b0;
+        end
+        if (last[4] && (PARCEL_W'(p) >= (from[4] ? '0 : join_at)) && (PARCEL_W'(p) <= last_w1) &&
+            !held[1][p]) begin
+          gapless[1] = 1'b0;
+        end
+      end
+    end
+
     always_comb begin
       covered = 1'b0;
       if (from > last) begin
@@ -139,7 +164,7 @@ module nfe_uoc_cover
       end
     end
 
-    assign hit_o[entry] = covered && !at_fint && (!taken_i || at_branch);
+    assign hit_o[entry] = covered && (&gapless) && !at_fint && (!taken_i || at_branch);
     assign skip_next_o[entry] = at_cont;
 
     // micro-ops of the block in order
