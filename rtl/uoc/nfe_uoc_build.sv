@@ -64,6 +64,7 @@ module nfe_uoc_build
   logic [REC_COUNT_W-1:0] rec_count_q;
   logic rec_push;
   logic rec_pop;
+  logic rec_full;
   logic [REC_COUNT_W-1:0] rec_drop;
   uoc_brec_t head;
   logic head_valid;
@@ -86,7 +87,9 @@ module nfe_uoc_build
 
   assign head = rec_q[head_at];
   assign rec_drop = REC_COUNT_W'(REC_PTR_W'(head_at - rec_rd_q)) + REC_COUNT_W'(1);
-  assign rec_push = brec_push_i && !flush && (rec_count_q != REC_COUNT_W'(REC_DEPTH));
+  // a full queue drops its oldest record, whose block then is not built
+  assign rec_push = brec_push_i && !flush;
+  assign rec_full = (rec_count_q == REC_COUNT_W'(REC_DEPTH)) && !rec_pop;
 
   always_ff @(posedge clk_i) begin
     if (rst_i || flush) begin
@@ -95,8 +98,12 @@ module nfe_uoc_build
       rec_count_q <= '0;
     end else begin
       if (rec_push) rec_wr_q <= rec_wr_q + REC_PTR_W'(1);
-      if (rec_pop) rec_rd_q <= head_at + REC_PTR_W'(1);
-      rec_count_q <= rec_count_q + REC_COUNT_W'(rec_push) - (rec_pop ? rec_drop : '0);
+      if (rec_pop) begin
+        rec_rd_q <= head_at + REC_PTR_W'(1);
+      end else if (rec_push && rec_full) begin
+        rec_rd_q <= rec_rd_q + REC_PTR_W'(1);
+      end
+      rec_count_q <= rec_count_q + REC_COUNT_W'(rec_push && !rec_full) - (rec_pop ? rec_drop : '0);
     end
   end
 
@@ -395,9 +402,25 @@ module nfe_uoc_build
   assign wr_tag_o = line_tag;
   assign wr_data_o = line_data;
 
-  assign clr_valid_o = write && fresh_q && !append;
+  // a valid victim takes the rest of its own chain with it, so no chain keeps a hole
+  ways_t victim_chain;
+
+  always_comb begin
+    victim_chain = '0;
+    for (int way = 0; way < UOC_WAYS; way++) begin
+      if (bc_valid_i[way] && (bc_tag_i[way].vtag == bc_tag_i[victim].vtag) &&
+          (bc_tag_i[way].translated == bc_tag_i[victim].translated) &&
+          (bc_tag_i[way].asid == bc_tag_i[victim].asid)) begin
+        victim_chain[way] = 1'b1;
+      end
+    end
+    if (!bc_valid_i[victim]) victim_chain = '0;
+  end
+
+  assign clr_valid_o = write && ((fresh_q && !append) || (victim_chain != '0));
   assign clr_set_o = set;
-  assign clr_ways_o = chain & ~(ways_t'(1) << victim);
+  assign clr_ways_o = (((fresh_q && !append) ? chain : '0) | victim_chain) &
+      ~(ways_t'(1) << victim);
 
   logic next_part;
 
