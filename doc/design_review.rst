@@ -38,8 +38,9 @@ First review
      - The UOC passes the first-instruction offset of the next block to
        ``nfe_align``, a fall-through successor of a decoded block is decoded,
        and build switches to stream only at a taken target or a redirect.
-     - not built (micro-op cache), planned directed test of each switch at a
-       straddling instruction with ``UOC_SETS`` 16
+     - ``uoc_switch_straddle`` (top level and the ``UOC_SETS`` sweep), the
+       decision handshake assertions of ``nfe_align_chk``, straddle cases of
+       ``tb-uoc``
    * - R3
      - An override lengthens a block after fetch took it, and its tail in the
        next line is never read.
@@ -62,7 +63,10 @@ First review
      - Wrong-path history bits overwrite bits that a repair needs.
      - wrong prediction state
      - The history buffer is 512 bits for a 256-bit history.
-     - not built (global history and tagged tables)
+     - ``history_long_wrong_path`` and the long-resolve random runs of the
+       ``FTQ_DEPTH`` 64 and ``TAGE_TABLES`` 8 sweep builds, with the monitor
+       comparing the repaired history, folded registers and return stack after
+       every redirect; the fold-against-buffer assertion of ``nfe_tage_hist_chk``
    * - R6
      - Six commits per cycle pass several short blocks while training takes
        one per cycle.
@@ -76,39 +80,43 @@ First review
        fetch without a refetch.
      - corruption
      - Context-change redirect from the back end.
-     - ``context_change`` (satp, xRET); ``pmp_execute_removed`` fails because
-       the PMP check is not built (known issue)
+     - ``context_change`` (satp, xRET), ``pmp_execute_removed``,
+       ``pmp_uoc_modes``
    * - R8
      - A UOC window ends with an instruction crossing into a page or line that
        is later unmapped or evicted.
      - corruption
      - Windows never hold a page-crossing instruction, and a window whose last
        instruction crosses a line records both lines.
-     - not built (micro-op cache); the inclusion models of ``make model``
+     - ``uoc_straddle_page_fault_warm``, ``uoc_straddle_line_evict``, the
+       inclusion cases of ``tb-uoc``, the bounded inclusion proof ``uoc.sby``
+       and the inclusion assertions of ``nfe_uoc_chk``
    * - R9
      - FTQ arrays on one-port macros halve the prediction rate.
      - target missed
      - The FTQ is built from flops.
-     - ``bb8`` and ``bb4`` delivery runs; their rates miss the targets while
-       the micro-op cache is not built (known issue)
+     - ``bb8`` and ``bb4`` delivery runs with ``--expect-delivery``
    * - R10
      - TAGE and indirect results final in a third stage cost two bubbles per
        BTB-only taken branch.
      - target missed
      - Indices are hashed in s0 and every result is final in s1.
-     - prediction bubbles printed by every top-level run: main-BTB taken
-       blocks cost 1.0 (max 1) and micro-BTB taken blocks 0; TAGE tagged tables
-       not built
+     - prediction bubbles printed by every top-level run, split by whether
+       TAGE gave the direction: main-BTB taken blocks cost 1.0 (max 1) and
+       micro-BTB taken blocks 0 (calltree)
    * - R11
      - Chains built from each entry offset fragment the UOC.
      - target missed
      - Lookups hit at any micro-op boundary of a chain, and builds append.
-     - not built (micro-op cache)
+     - hit rate printed by every run and checked by ``--expect-hit-rate 95``
+       on ``uoc_half``, ``uoc_half_b8_offsets`` and ``uoc_half_b4_offsets``
+       (target missed, known issue)
    * - R12
      - The UOC hit needs the final end before it is known.
      - target missed
      - The end is final in s1, and the coverage test gates the queue write.
-     - not built (micro-op cache)
+     - redirect latency printed by every run for redirects whose first block
+       hits in the UOC
    * - R13
      - Every training write meets a lookup and costs a bubble.
      - target missed
@@ -141,15 +149,14 @@ Second review
      - A UOC hit also needs the predicted taken slot to match a stored branch
        of the same kind and end. Otherwise the block is decoded and
        ``nfe_align`` corrects it.
-     - not built (micro-op cache); rule in the architecture chapter. The
-       harness back end redirects at any wrong-path micro-op, which a real core
-       cannot, so this needs a directed test when the UOC is built.
+     - ``uoc_stale_slot_asid``, with the back end redirecting only for events
+       a real core detects (R16)
    * - S2
      - A block ends between a cached fused LUI and ADDI, and the ADDI is
        delivered twice.
      - corruption
      - A block whose final end falls inside a fused micro-op misses in the UOC.
-     - not built (micro-op cache); rule in the architecture chapter
+     - ``uoc_fused_end_asid``, fused-pair cases of ``tb-uoc``
    * - S3
      - A stale taken prediction ends a block on the first parcel of a 32-bit
        instruction, which would be joined with bytes from the branch target.
@@ -161,13 +168,145 @@ Second review
      - A loop of more than 32 taken blocks outgrows the micro-BTB, and every
        main-BTB hit costs a bubble, which misses both delivery targets.
      - target missed
-     - Not fixed. A successor prediction read with each BTB entry would remove
-       the bubble.
-     - ``uoc_half`` (144 taken blocks) measures it; still open (known issue)
+     - A successor table of 2,048 entries in 4 ways beside the main BTB gives
+       s0 the next start of a block whose predecessor it has seen.
+     - ``succ_chain``, ``succ_chain_576``, ``succ_chain_cond``, ``bb4_128``,
+       ``bb8_128``, ``bb4_200`` and ``bb4_576`` print successor hits and
+       delivery; ``tb-succ``
    * - S5
      - A page-crossing instruction in a loop keeps every later block of the
        loop out of the UOC.
      - target missed
      - After a decoded block that completes a straddling instruction, the next
        block is looked up at the offset where that instruction ends.
-     - not built (micro-op cache); rule in the architecture chapter
+     - ``uoc_page_cross_loop``
+
+Review of the successor table and the micro-op cache rules
+----------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R14
+     - A decoded block ends with a page-crossing instruction and its successor
+       hits past it, so nothing completes the instruction. Taking the tail
+       from the I-cache instead would miss a PMP change on the second page.
+       S1 could also accept a stale slot on a straddler's tail.
+     - hang, corruption
+     - On such a hit the successor still goes through the I-cache,
+       translation and PMP to ``nfe_align``, which completes the instruction
+       or gives it the fault. S1 counts only branches at or after the first
+       instruction, and a block whose end lies before it misses.
+     - ``uoc_page_cross_loop``, ``pmp_second_page_warm``,
+       ``uoc_stale_slot_straddle_tail``
+   * - R15
+     - Each override squashes the block in s0, so successor data is never
+       used after one, and a long loop pays a bubble per block.
+     - target missed
+     - The successor entry of the block in s1 is held, and the restarted block
+       takes its next start from it.
+     - ``bb4_128``, ``bb8_128`` and ``bb4_128_mispredict`` with successor hits
+       printed; held-entry phase of ``tb-succ``
+   * - R16
+     - A stream check that fails every legal trap and xRET.
+     - false failure
+     - The check applies only where Spike's next PC is the fall-through or
+       branch target, and the back end redirects only for events a real core
+       detects.
+     - every top-level run; a deliberate test bug on a copy (``nfe_align``
+       setting every micro-op's predicted next PC to the block's) fails all 33
+       runs that were runnable then. S1's stale slot with its rule removed
+       does not fail the check, because the streamed micro-op carries the
+       taken prediction and a real back end repairs it as a mispredict.
+   * - R17
+     - A successor write that meets a lookup of its bank is dropped, and the
+       collision recurs every iteration.
+     - target missed
+     - Writes wait in a four-entry buffer that lookups also read. When the
+       buffer is full its oldest write takes the bank, and that lookup gets no
+       hint, which costs at most the bubble a replay would.
+     - ``succ_chain`` (200 blocks) with successor hits printed, buffer phases
+       of ``tb-succ``
+   * - R18
+     - A direct-mapped 1,024-entry successor table leaves much of a 576-block
+       loop in conflicting entries.
+     - target missed
+     - 2,048 entries in 4 ways.
+     - ``bb4_576``, ``succ_chain_576``
+
+Review of the fetch-side handshake and the history repair
+---------------------------------------------------------
+
+This review covered the handshake between the I-cache, ``nfe_align`` and the
+micro-op cache, the history repair and the successor table, after they were
+specified and before they were merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - T1
+     - A predecode correction at block k empties the micro-op cache's stream
+       stage, which may still hold an older streamed block k - 1 waiting for
+       its turn behind a decoded block, and the queue waits for k - 1 forever.
+     - hang
+     - A predecode correction keeps streamed blocks older than the corrected
+       one. Back-end redirects empty everything.
+     - predecode-correction traffic of ``tb-uoc``, random top-level programs
+   * - T2
+     - A lookup still inside the micro-op cache when a redirect is applied
+       produces a decision for an FTQ index that the redirect reuses at once.
+     - corruption
+     - Every redirect empties the lookup pipeline as well as the decision and
+       stream queues.
+     - redirect traffic of ``tb-uoc``, random top-level programs with
+       interrupts and halts
+   * - T3
+     - A line-crossing block needs two I-cache reads, which caps streaming
+       loops below both delivery targets.
+     - none
+     - No change. One launch reads the second half of a line and the first
+       half of the next line from separate macros and compares both tag rows.
+     - ``bb4`` and ``bb8`` delivery runs
+   * - T4
+     - A block whose lookup is replayed reaches the tag stage before its final
+       prediction.
+     - none
+     - No change. s0 writes the FTQ only in the cycle in which its lookup is
+       launched, so the final prediction is always there by the tag stage.
+     - every top-level run
+   * - T5
+     - The successor entry carries no history update, so every hinted block is
+       overridden once the tagged tables are in.
+     - target missed
+     - The entry, its write buffer and the held entry carry the history
+       update, which drives the s0 history like the micro-BTB's.
+     - ``succ_chain_cond`` (overrides fall from 8,381 to 300)
+   * - T6
+     - The fields of a predecode correction, which repair and training use,
+       were not specified.
+     - wrong prediction state
+     - The interface chapter lists the offset, kind, taken bit and target of
+       each correction.
+     - every run with the prediction model, which takes the applied fields
+       from the redirect observation point
+   * - T7
+     - Streamed blocks already decided as hits follow a fault micro-op into
+       the queue.
+     - false failure
+     - ``nfe_align`` holds the next block and its decision while a correction
+       is pending or after a fault, so nothing younger is popped until the
+       redirect.
+     - random programs with illegal instructions; no dedicated directed test
+       (known issue)
