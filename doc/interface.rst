@@ -200,6 +200,37 @@ as described under Prediction. FENCE.I clears the I-cache. SFENCE.VMA removes
 ITLB entries as the privileged architecture defines for its rs1 and rs2
 operands.
 
+Predecode corrections
+~~~~~~~~~~~~~~~~~~~~~
+
+``nfe_align`` raises a predecode correction for the first instruction of a
+decoded block that meets one of the conditions below. It is applied through
+``u_redirect_if`` with cause 7, always includes the named instruction, and
+repairs the FTQ, the return stack and the history like any other redirect that
+includes its instruction. Its fields are:
+
+=============================================== ====== ======== ===== ===================================
+condition                                       offset kind     taken target (next block start)
+=============================================== ====== ======== ===== ===================================
+direct jump or call not predicted taken         its    jump or  1     the jump's target
+                                                first  call
+                                                parcel
+direct branch predicted taken with a target     same   its kind 1     the computed target
+other than the predicted one
+predicted taken end on an instruction that is   same   none     0     the parcel after the instruction
+not a branch
+predicted taken end on the first parcel of a    end    none     0     the parcel after that end
+32-bit instruction (the instruction is          offset
+delivered whole from the next block)
+predicted taken end on the tail parcel of an    0      none     0     the parcel after that end
+instruction begun in the previous block
+=============================================== ====== ======== ===== ===================================
+
+The branch target field carries the computed target for a direct branch and
+the next block start otherwise, and the length field is that of the named
+instruction (16 bits for the last two rows). A correction for a block that an
+applied redirect flushes is dropped.
+
 Commit
 ~~~~~~
 
