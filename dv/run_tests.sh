@@ -13,7 +13,7 @@ mkdir -p "$runs"
 # one job per line: name, then the command
 {
   if [ "$scope" = all ]; then
-    for unit in tb-ftq tb-icache tb-decode tb-uoc tb-prim tb-bpu tb-sklansky tb-directed tb-succ; do
+    for unit in tb-ftq tb-icache tb-decode tb-uoc tb-prim tb-bpu tb-sklansky tb-directed tb-succ pred-model-tests; do
       printf '%s\tmake --no-print-directory -s %s BUILD=%s\n' "$unit" "$unit" "$build"
     done
     lists="dv/tests/cases/top_runs.txt dv/tests/cases/soak_runs.txt"
