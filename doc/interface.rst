@@ -86,7 +86,10 @@ A     mode    range
 ===== ======= ===========================================================
 
 Bits 9 to 0 of ``pmpaddr_i`` lie below the granule. TOR reads them as zeros and
-NAPOT reads bits 8 to 0 as ones, so the smallest NAPOT range is one page. The
+NAPOT reads bits 8 to 0 as ones, so the smallest NAPOT range is one page.
+``pmpaddr_i`` carries the bits held in the register rather than its read-back
+value, so bit 9 keeps what was last written to it even while the entry is OFF or
+TOR, and a NAPOT range may be written before its entry is switched on. The
 lowest-numbered entry whose range holds the page decides. It allows the fetch
 when its X bit is set, or when ``priv_i`` is 3 and its L bit is clear. When no
 entry holds the page, the fetch is allowed in M mode and denied in S and U

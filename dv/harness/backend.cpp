@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <iterator>
 
 namespace {
 
@@ -75,7 +76,25 @@ void Backend::drive_csrs(Ports &ports) const {
   }
 }
 
+// Spike logs a pmpaddr write as the value read back after it, which has bits 9 to
+// 0 cleared while the entry is off or TOR. Bit 9 still sets the size of a later
+// NAPOT range, so the low bits are taken from the CSR instruction instead.
+uint64_t Backend::pmpaddr_written(const LogEntry &entry, unsigned index, const uint64_t *xregs) const {
+  unsigned funct3 = (entry.bits >> 12) & 7;
+  unsigned rs1 = (entry.bits >> 15) & 31;
+  uint64_t source = funct3 >= 5 ? rs1 : xregs[rs1];
+  uint64_t old = pmpaddr_[index];
+  old = (pmpcfg_[index] & 0x10) ? (old | kPmpAddrBelowNapot) : (old & ~kPmpAddrBelowGranule);
+  if ((funct3 & 3) == 2) return old | source;
+  if ((funct3 & 3) == 3) return old & ~source;
+  return source;
+}
+
 void Backend::commit_effects(const LogEntry &entry) {
+  uint64_t before[32];
+  std::copy(std::begin(xregs_), std::end(xregs_), before);
+  bool csr_instr = entry.bits_known && (entry.bits & 0x7f) == 0x73 && ((entry.bits >> 12) & 3) != 0;
+
   for (const RegWrite &write : entry.regs) {
     if (write.kind == 'x' && write.number) xregs_[write.number] = write.value;
     if (write.kind != 'c') continue;
@@ -84,8 +103,13 @@ void Backend::commit_effects(const LogEntry &entry) {
       unsigned base = (write.number - 0x3a0) * 4;
       for (unsigned k = 0; k < 8 && base + k < kPmpEntries; k++) pmpcfg_[base + k] = uint8_t(write.value >> (8 * k));
     }
-    if (write.number >= 0x3b0 && write.number < 0x3b0 + kPmpEntries)
-      pmpaddr_[write.number - 0x3b0] = write.value & ((1ull << 38) - 1);
+    if (write.number >= 0x3b0 && write.number < 0x3b0 + kPmpEntries) {
+      unsigned index = write.number - 0x3b0;
+      uint64_t value = write.value & ~kPmpAddrBelowGranule;
+      if (csr_instr && (entry.bits >> 20) == write.number)
+        value |= pmpaddr_written(entry, index, before) & kPmpAddrBelowGranule;
+      pmpaddr_[index] = value & kPmpAddrMask;
+    }
   }
   for (const MemWrite &store : entry.stores) memory_.write(store.address, store.data, store.bytes);
 }

@@ -58,6 +58,7 @@ class Backend {
   void fail(uint64_t cycle, const std::string &reason);
   void send(Ports &ports, uint64_t cycle, unsigned cause, const Delivered &named, uint64_t target);
   void commit_effects(const LogEntry &entry);
+  uint64_t pmpaddr_written(const LogEntry &entry, unsigned index, const uint64_t *xregs) const;
   uint64_t next_pc(size_t index) const;
   void check_uop(const Ports &ports, unsigned slot, uint64_t cycle);
   void wrong_path(const Ports &ports, unsigned slot, uint64_t cycle);

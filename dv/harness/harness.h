@@ -14,6 +14,9 @@
 
 constexpr unsigned kSlots = 6;
 constexpr unsigned kPmpEntries = 16;
+constexpr uint64_t kPmpAddrMask = (1ull << 38) - 1;
+constexpr uint64_t kPmpAddrBelowGranule = 0x3ff;
+constexpr uint64_t kPmpAddrBelowNapot = 0x1ff;
 constexpr uint64_t kLineBytes = 64;
 constexpr uint64_t kPageBytes = 4096;
 
