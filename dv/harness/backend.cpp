@@ -51,10 +51,13 @@ void Backend::reset() {
       if (write.kind == 'x' && write.number) xregs_[write.number] = write.value;
   satp_ = 0;
   priv_ = log_.empty() ? 3 : log_[0].priv;
+  // spike resets entry 0 to napot rwx over all memory
   for (unsigned i = 0; i < kPmpEntries; i++) {
     pmpcfg_[i] = 0;
     pmpaddr_[i] = 0;
   }
+  pmpcfg_[0] = 0x1f;
+  pmpaddr_[0] = kPmpAddrMask;
 }
 
 void Backend::fail(uint64_t cycle, const std::string &reason) {
