@@ -30,7 +30,7 @@ CASE_CFLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -nostdlib -nostartfiles
 harness-cases: $(CASE_ELFS)
 all: harness-cases
 
-$(OBJ)/cases/%.elf: dv/tests/cases/%.S dv/tests/cases/link.ld
+$(OBJ)/cases/%.elf: dv/tests/cases/%.S dv/tests/cases/link.ld dv/tests/cases/case.inc
 	@mkdir -p $(@D)
 	$(RISCV_GCC) $(CASE_CFLAGS) $< -o $@
 
