@@ -124,10 +124,10 @@ module nfe_ftq
     cut_res.br_target = redirect.br_target;
   end
 
-  // entry writes
+  // s0 fills the free entry at bpu in every cycle with room, which keeps its late gate off the enables
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
-      if (s0_accept && bpu_q.idx == ftq_idx_t'(entry)) begin
+      if (!full && bpu_q.idx == ftq_idx_t'(entry)) begin
         start_q[entry] <= bpu.s0_start;
         snap_q[entry]  <= bpu.s0_snap;
       end
@@ -136,7 +136,7 @@ module nfe_ftq
         meta_q[entry] <= bpu.s1_meta;
       end
 
-      if (s0_accept && bpu_q.idx == ftq_idx_t'(entry)) begin
+      if (!full && bpu_q.idx == ftq_idx_t'(entry)) begin
         pred_q[entry] <= bpu.s0_pred;
       end else if (bpu.s1_wr && bpu.s1_idx == ftq_idx_t'(entry)) begin
         pred_q[entry] <= bpu.s1_pred;
@@ -151,21 +151,21 @@ module nfe_ftq
 
       if (redirect.valid && redirect.ftq_idx == ftq_idx_t'(entry)) begin
         res_q[entry] <= cut_res;
-      end else if (s0_accept && bpu_q.idx == ftq_idx_t'(entry)) begin
+      end else if (!full && bpu_q.idx == ftq_idx_t'(entry)) begin
         res_q[entry] <= '0;
       end
     end
   end
 
-  // fetch and prefetch ports
-  assign fetch_bypass = s0_accept && (fetch_q == bpu_q);
-  assign prefetch_bypass = s0_accept && (prefetch_q == bpu_q);
+  // fetch and prefetch ports, with bypass data selected by the pointers alone
+  assign fetch_bypass = (fetch_q == bpu_q);
+  assign prefetch_bypass = (prefetch_q == bpu_q);
 
-  assign fetch.f_valid = !redirect.valid && ((fetch_q != bpu_q) || fetch_bypass);
+  assign fetch.f_valid = !redirect.valid && ((fetch_q != bpu_q) || s0_accept);
   assign fetch.f_idx = fetch_q.idx;
   assign fetch.f_start = fetch_bypass ? bpu.s0_start : start_q[fetch_q.idx];
 
-  assign fetch.pf_valid = !redirect.valid && ((prefetch_q != bpu_q) || prefetch_bypass);
+  assign fetch.pf_valid = !redirect.valid && ((prefetch_q != bpu_q) || s0_accept);
   assign fetch.pf_idx = prefetch_q.idx;
   assign fetch.pf_start = prefetch_bypass ? bpu.s0_start : start_q[prefetch_q.idx];
   assign fetch.pf_pred = prefetch_bypass ? bpu.s0_pred : pred_q[prefetch_q.idx];
