@@ -13,7 +13,7 @@ SWEEP_ENDS := UOC_SETS=16 UOC_SETS=64 FTQ_DEPTH=16 FTQ_DEPTH=64 TAGE_TABLES=4 TA
 SW_CFLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -nostdlib -nostartfiles -ffreestanding -static -O2 -T sw/link.ld
 SW_ELFS := sw/calltree.elf sw/smc.elf sw/bb8.elf sw/bb4.elf sw/uoc_half.elf
 
-.PHONY: all sw lint test elab sweep model spike clean synth pnr formal mutants
+.PHONY: all sw lint test elab sweep model spike clean synth pnr formal mutants coverage
 
 all: $(OBJ)/nfe_harness sw
 
@@ -22,6 +22,7 @@ include dv/tb/tb.mk
 include dv/tb/prim/prim.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
 
 sw: $(SW_ELFS)
 
