@@ -75,8 +75,17 @@ clean:
 # synthesis and layout with OpenROAD-flow-scripts, outside CI
 ORFS_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD)/orfs) FLOW_VARIANT=$(or $(VARIANT),base)
 
+ORFS_REPORTS = $(BUILD)/orfs/reports/asap7/natchez_fe/$(or $(VARIANT),base)
+ORFS_RESULTS = $(BUILD)/orfs/results/asap7/natchez_fe/$(or $(VARIANT),base)
+
+# yosys-abc hangs with TERM unset or dumb and a long TMPDIR
 synth:
-	TMPDIR=/tmp $(ORFS_MAKE) synth
+	TERM=xterm TMPDIR=/tmp $(ORFS_MAKE) synth
+	rm -f $(ORFS_REPORTS)/synth_wc_paths.txt
+	NFE_LIBS="$$($(ORFS_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" NFE_SDC=syn/constraint.sdc \
+	  NFE_NETLIST=$(ORFS_RESULTS)/1_2_yosys.v NFE_TIMING=$(ORFS_REPORTS)/synth_wc_paths.txt \
+	  TMPDIR=/tmp sta -no_init -no_splash -exit syn/sta.tcl > $(ORFS_REPORTS)/synth_sta.log
+	syn/report.py $(ORFS_REPORTS)/synth_stat.txt $(ORFS_REPORTS)/synth_wc_paths.txt
 
 pnr:
-	TMPDIR=/tmp $(ORFS_MAKE)
+	TERM=xterm TMPDIR=/tmp $(ORFS_MAKE)

@@ -10,7 +10,9 @@ export VERILOG_DEFINES = -D NFE_ASAP7_MACROS
 export SDC_FILE = $(NFE_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
+# drops only yosys's generic abc pass, the flow still maps every module with abc
 export SYNTH_ARGS = -noabc
+export SYNTH_SCRIPT = $(NFE_ROOT)/syn/synth.tcl
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
