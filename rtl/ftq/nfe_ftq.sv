@@ -229,10 +229,11 @@ module nfe_ftq
     if (prefetch_adv) prefetch_d = ptr_inc(prefetch_q);
     if (train_adv) train_d = ptr_inc(train_q);
 
+    // neither port advances under a redirect, so the clamp compares the registered pointers
     if (redirect.valid) begin
       bpu_d = restart_ptr;
-      if (ptr_after(fetch_d, restart_ptr)) fetch_d = restart_ptr;
-      if (ptr_after(prefetch_d, restart_ptr)) prefetch_d = restart_ptr;
+      if (ptr_after(fetch_q, restart_ptr)) fetch_d = restart_ptr;
+      if (ptr_after(prefetch_q, restart_ptr)) prefetch_d = restart_ptr;
       if (trap && ptr_after(restart_ptr, commit_after_cm)) commit_d = restart_ptr;
     end
   end
