@@ -14,7 +14,7 @@ SW_CFLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -nostdlib -nostartfiles -
 SW_ELFS := sw/calltree.elf sw/smc.elf sw/bb8.elf sw/bb4.elf sw/uoc_half.elf sw/indirect.elf sw/bb4_128.elf \
   sw/bb8_128.elf sw/bb4_200.elf sw/bb4_576.elf sw/bb4_128_mispredict.elf
 
-.PHONY: all sw lint test elab sweep model spike clean synth pnr formal mutants
+.PHONY: all sw lint test elab sweep model spike clean synth pnr formal mutants coverage
 
 all: $(OBJ)/nfe_harness sw
 
@@ -23,6 +23,7 @@ include dv/tb/tb.mk
 include dv/tb/prim/prim.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
 
 sw: $(SW_ELFS)
 
@@ -78,8 +79,17 @@ clean:
 # synthesis and layout with OpenROAD-flow-scripts, outside CI
 ORFS_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD)/orfs) FLOW_VARIANT=$(or $(VARIANT),base)
 
+ORFS_REPORTS = $(BUILD)/orfs/reports/asap7/natchez_fe/$(or $(VARIANT),base)
+ORFS_RESULTS = $(BUILD)/orfs/results/asap7/natchez_fe/$(or $(VARIANT),base)
+
+# yosys-abc hangs with TERM unset or dumb and a long TMPDIR
 synth:
-	TMPDIR=/tmp $(ORFS_MAKE) synth
+	TERM=xterm TMPDIR=/tmp $(ORFS_MAKE) synth
+	rm -f $(ORFS_REPORTS)/synth_wc_paths.txt
+	NFE_LIBS="$$($(ORFS_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" NFE_SDC=syn/constraint.sdc \
+	  NFE_NETLIST=$(ORFS_RESULTS)/1_2_yosys.v NFE_TIMING=$(ORFS_REPORTS)/synth_wc_paths.txt \
+	  TMPDIR=/tmp sta -no_init -no_splash -exit syn/sta.tcl > $(ORFS_REPORTS)/synth_sta.log
+	syn/report.py $(ORFS_REPORTS)/synth_stat.txt $(ORFS_REPORTS)/synth_wc_paths.txt
 
 pnr:
-	TMPDIR=/tmp $(ORFS_MAKE)
+	TERM=xterm TMPDIR=/tmp $(ORFS_MAKE)
