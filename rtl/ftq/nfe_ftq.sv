@@ -174,13 +174,13 @@ module nfe_ftq
   assign prefetch_adv = (fetch.pf_take && fetch.pf_valid) || (fetch_adv && prefetch_q == fetch_q);
 
   // read ports
-  // the I-cache tag stage meets s1 of the same block, so its read bypasses an s1 rewrite
+  // the I-cache tag stage meets s1 of the same block, so both reads bypass an s1 rewrite
   assign rd_icache.start = start_q[rd_icache.idx];
   assign rd_icache.pred = (bpu.s1_wr && bpu.s1_idx == rd_icache.idx) ? bpu.s1_pred : pred_q[rd_icache.idx];
 
-  // a block reaches nfe_align at least one cycle after its s1, so that read needs no bypass
+  // nfe_align reads a block as it leaves the tag stage, which can be its s1 cycle
   assign rd_align.start = start_q[rd_align.idx];
-  assign rd_align.pred = pred_q[rd_align.idx];
+  assign rd_align.pred = (bpu.s1_wr && bpu.s1_idx == rd_align.idx) ? bpu.s1_pred : pred_q[rd_align.idx];
 
   assign bpu.repair_start = start_q[redirect.ftq_idx];
   assign bpu.repair_pred = pred_q[redirect.ftq_idx];
