@@ -2,8 +2,8 @@ Formal verification
 ===================
 
 The pointer and handshake rules that random simulation reaches least often are
-proved with SymbiYosys on three units: ``nfe_ftq``, ``nfe_ctrl`` and
-``nfe_uopq``. Each unit is placed alone in a formal testbench
+proved with SymbiYosys on four units: ``nfe_ftq``, ``nfe_ctrl``, ``nfe_uopq``
+and ``nfe_uoc``. Each unit is placed alone in a formal testbench
 (``dv/formal/nfe_*_formal_top.sv``) that drives every input port from a free
 signal. The unit's bound checker is compiled with ``FORMAL`` defined, which
 selects the forms that the Yosys front end accepts. Each is a clocked
@@ -31,7 +31,8 @@ Proofs
 
 The k-induction proofs (smtbmc with yices) and the PDR proof (abc pdr) are
 complete, so every property holds in every reachable state, not only to a
-depth. For k-induction, k is the number of steps in both the base case and the
+depth. The micro-op cache proof is bounded: its properties hold for the first
+8 cycles after reset only, and a depth of 12 did not finish in 7 minutes. For k-induction, k is the number of steps in both the base case and the
 induction step. Run times are those printed by ``make formal`` with the four
 proofs sharing an 8-core machine, where the whole target took 2 minutes and
 31 seconds.
@@ -76,6 +77,16 @@ proofs sharing an 8-core machine, where the whole target took 2 minutes and
      - unbounded (k = 4)
      - PASS
      - 151 s
+   * - ``uoc``
+     - micro-op cache inclusion: no hit on a window whose line was reported
+       since its lookup, no valid window naming a reported line, none after
+       FENCE.I (the tag array, decisions and build buffer; data macros and
+       stream stage left out)
+     - ``UOC_SETS`` 16
+     - smtbmc yices, bounded
+     - 8 cycles
+     - PASS
+     - about 2 min
 
 A power-of-two and a non-power-of-two FTQ depth are both proved, because the
 ring pointers wrap at ``FTQ_DEPTH - 1`` rather than at a power of two.
