@@ -197,3 +197,18 @@ extern "C" unsigned nfe_parity_flips_due() {
   uint64_t due = *parity_flip_progress * parity_flip_count * 10 / (parity_flip_total * 9) + 1;
   return unsigned(std::min<uint64_t>(due, parity_flip_count));
 }
+
+// micro-op cache flips, spread the same way
+namespace {
+unsigned uoc_flip_count = 0;
+}  // namespace
+
+void dut_set_uoc_parity_flips(unsigned count) { uoc_flip_count = count; }
+
+extern "C" unsigned nfe_uoc_parity_flip_count() { return uoc_flip_count; }
+
+extern "C" unsigned nfe_uoc_parity_flips_due() {
+  if (!parity_flip_progress) return 0;
+  uint64_t due = *parity_flip_progress * uoc_flip_count * 10 / (parity_flip_total * 9) + 1;
+  return unsigned(std::min<uint64_t>(due, uoc_flip_count));
+}

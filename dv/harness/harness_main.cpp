@@ -168,6 +168,7 @@ struct ResetWindow {
 
 void harness_hook_reset() __attribute__((weak));
 void dut_set_parity_flips(unsigned count, const uint64_t *committed, uint64_t total);
+void dut_set_uoc_parity_flips(unsigned count);
 void harness_hook_cycle(uint64_t, const Ports &) __attribute__((weak));
 bool harness_hook_final(std::string &) __attribute__((weak));
 
@@ -204,8 +205,6 @@ int main(int argc, char **argv) {
   }
   Memory memory;
   if (!memory.load_elf(options.elf, err)) return finish(false, err);
-  if (options.uoc_parity_flips)
-    return finish(false, "--uoc-parity-flips cannot run: this build has no micro-op cache flip hook");
 
   // golden log
   std::string log_path = options.work_dir + "/spike.log";
@@ -228,6 +227,7 @@ int main(int argc, char **argv) {
     if (at > resets.back().end + 1) resets.push_back({at, at + 2 + rng() % 4});
 
   dut_set_parity_flips(options.parity_flips, &stats.committed, log.size());
+  dut_set_uoc_parity_flips(options.uoc_parity_flips);
   std::unique_ptr<Dut> dut(make_dut(argc, argv, options.seed));
   Ports ports;
   ports.enable = true;
