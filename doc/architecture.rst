@@ -448,19 +448,29 @@ Pipeline
 cycle        work
 ============ ========================================================================
 lookup       tag compare of both windows of the block (``lookup.valid``), ways that
-             a report or a line write touch in the same cycle are ignored
+             a report or a line write touch in the same cycle are ignored; when no
+             block is in the coverage stage or the decision queue, data read of
+             the matching ways
 coverage     tag parity, chain masks, coverage test and cut for the two possible
              first instructions (the block start, and one parcel later after a
              straddling instruction), per micro-op the way and slot; data read of
-             the matching ways when the block is next in line
+             the matching ways when the block is next in line and was not read in
+             the lookup cycle
 decision     data parity of the micro-ops the block uses, decision to ``nfe_align``,
              and on a hit the first group of up to eight micro-ops to the queue
 ============ ========================================================================
 
-A redirect therefore reaches the queue head in 5 cycles on a hit: registered
-redirect (0), s0 (1), tag stage and lookup (2), coverage and data read (3),
-decision and queue write (4), head (5). A block of more than eight micro-ops
-takes a second cycle. The stream stage holds one block in registers, so the
+A block that finds the decision queue empty is decided from the coverage stage
+itself, and when its data was read in the lookup cycle the decision falls in
+the coverage cycle. Otherwise the block enters the queue and is decided one
+cycle later at the earliest. The lookup comes with the block leaving the
+I-cache tag stage, one cycle after s1, so a redirect reaches the queue head in
+5 cycles on a hit: registered redirect (0), s0 (1), s1 and I-cache read (2),
+lookup and data read (3), coverage, decision and queue write (4), head (5).
+The data read in the lookup cycle is enabled by the tag compare alone, without
+the kill and write terms, because the build buffer chooses its victim from the
+macros that are read. A block of more than eight micro-ops takes a second
+cycle. The stream stage holds one block in registers, so the
 data read of the next block runs while it waits for the queue. A hit decision
 waits until that stage is empty or empties in the same cycle, so consecutive
 hits leave at one block per cycle, and a hit waits behind older decoded blocks
@@ -479,17 +489,20 @@ Build
 ~~~~~
 
 A decoded block's record goes from the decision to a build record queue.
-The build buffer collects the block's micro-ops from the decoder output, up to
-sixteen, and after the last one writes its lines, one per cycle, first the
-window of the block start and then the next one. The first line of a window
+The build buffer has two halves. One collects a block's micro-ops from the
+decoder output, up to sixteen, while the other writes the lines of the block
+before it, one per cycle, first the window of the block start and then the
+next one. The last line of a window and the first of the next are written in
+consecutive cycles, so a block of two lines takes two cycles, and a collected
+block waits in its half until the other half has written its last line. The first line of a window
 appends to the chain of that window when the chain holds the block's first
 micro-op there or ends where it starts, skipping what the chain already holds,
 and otherwise clears the chain and starts a new one. A chain never exceeds
 three lines. A line goes to an invalid way first, then to ways in turn, never
 to a way that a block between lookup and stream will read, and never to a
-macro whose output a block still uses. A block that arrives while the buffer
-is writing, that faulted, or whose lines were reported is delivered but not
-built. A window ends before a fault, a page-crossing instruction, a fused pair
+macro whose output a block still uses. A block that arrives while one half
+is writing and the other holds a waiting block, that faulted, or whose lines
+were reported (before its last line is written) is delivered but not built. A window ends before a fault, a page-crossing instruction, a fused pair
 whose ADDI starts in the next window, a straddling tail in a line that its own
 block did not read, and an unfused LUI or AUIPC that ends its block.
 
@@ -503,9 +516,13 @@ data parity is checked before the decision, no error is found after a hit.
 FENCE.I clears every valid bit. SFENCE.VMA clears translated lines whose page
 at their own level matches the address and whose ASID matches, keeping global
 lines for a fence with an ASID, and clears every line when both operands are
-x0. Every redirect drops the decision queue, the build records and the build
-buffer. A predecode correction keeps a hit in the stream stage that was
-decided before the corrected block, because it is older.
+x0. Every redirect drops the decision queue. Every redirect except a predecode
+correction also drops the build records and the build buffer. A predecode
+correction names the newest block that ``nfe_align`` took, because
+``nfe_align`` takes no further block until the correction arrives, so the
+build side holds only that block and older ones, and the decoder delivers all
+of them. For the same reason a predecode correction keeps a hit in the stream
+stage that was decided before the corrected block.
 
 Fetch-side handshake
 ~~~~~~~~~~~~~~~~~~~~
@@ -543,9 +560,11 @@ an instruction it never saw. The decision for a block may depend on the
 straddle report of the previous decoded block, which ``nfe_align`` gives no
 later than the cycle in which it pops that block, so the handshake cannot
 deadlock. A block with a fault never hits. Every redirect empties the decision
-queue, the build buffer and the stream output, because all of them hold blocks
-younger than the named instruction. A predecode correction is the exception:
-the stream stage keeps a hit that was decided before the corrected block.
+queue, because it holds blocks younger than the named instruction, and every
+redirect other than a predecode correction empties the build buffer and the
+stream output. A predecode correction keeps the build of the corrected block
+and of older ones, and a hit in the stream stage that was decided before the
+corrected block.
 
 Commit and training
 -------------------

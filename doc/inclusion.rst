@@ -84,7 +84,8 @@ instruction, which is decoded through the decode path every time.
 
 Every invalidation report is compared with every recorded line of every block
 in flight: in the coverage stage, in the decision queue, in the build record
-queue and in the build buffer. A match drops the build, and the block still
+queue and in both halves of the build buffer, the one writing and the one
+holding a collected block. A match drops the build, and the block still
 flows to the micro-op queue through the decode path. A dropped build writes no
 further UOC line. A line that it wrote before the report names every I-cache
 line its bytes came from, so the same report removes it when needed.

@@ -45,7 +45,9 @@ module nfe_uoc_build
 
   logic flush;
 
-  assign flush = redirect.valid;
+  // a predecode correction names the newest block that nfe_align took, and the decoder keeps
+  // every block up to it, so the records and buffers hold no younger block and stay
+  assign flush = redirect.valid && redirect.flush_all;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic lines_reported(uoc_brec_t rec);
@@ -125,10 +127,17 @@ module nfe_uoc_build
   logic ok_q;
   logic [1:0] stop_q;
   logic [BLOCK_UOP_W-1:0] fill_q;
-  held_t [BLOCK_UOPS-1:0] held_q;
+  held_t [1:0][BLOCK_UOPS-1:0] held_q;
+  logic fill_sel_q;
+  logic write_sel_q;
 
   logic busy_q;
   uoc_brec_t wrec_q;
+
+  // a collected block that waits for the write phase
+  logic pend_q;
+  uoc_brec_t prec_q;
+  logic [BLOCK_UOP_W-1:0] ptotal_q;
 
   assign take = build.valid && build.ready;
   assign mine = take && head_valid;
@@ -149,8 +158,9 @@ module nfe_uoc_build
   assign block_first = {1'b0, head.start[4:1]};
   assign block_last = {1'b0, block_first} + (PARCEL_W + 1)'(head.end_off);
 
-  // a block is collected only into an idle buffer and only when nothing has dropped it
-  assign start_ok = head.buildable && !busy_q;
+  // two buffers: one collects while the other writes, and a block is collected only into a free
+  // buffer and only when nothing has dropped it
+  assign start_ok = head.buildable && !pend_q;
 
   always_comb begin
     logic ok;
@@ -213,9 +223,9 @@ module nfe_uoc_build
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
       if (mine && store[lane]) begin
-        held_q[lane_slot[lane][3:0]].uop <= pack_uop(build.uop[lane]);
-        held_q[lane_slot[lane][3:0]].parcel <= lane_parcel[lane];
-        held_q[lane_slot[lane][3:0]].len <= uop_len(build.uop[lane]);
+        held_q[fill_sel_q][lane_slot[lane][3:0]].uop <= pack_uop(build.uop[lane]);
+        held_q[fill_sel_q][lane_slot[lane][3:0]].parcel <= lane_parcel[lane];
+        held_q[fill_sel_q][lane_slot[lane][3:0]].len <= uop_len(build.uop[lane]);
       end
     end
   end
@@ -234,7 +244,7 @@ module nfe_uoc_build
   always_comb begin
     first_count = '0;
     for (int i = 0; i < BLOCK_UOPS; i++) begin
-      if ((BLOCK_UOP_W'(i) < total_q) && !held_q[i].parcel[4])
+      if ((BLOCK_UOP_W'(i) < total_q) && !held_q[write_sel_q][i].parcel[4])
         first_count = first_count + BLOCK_UOP_W'(1);
     end
   end
@@ -256,7 +266,7 @@ module nfe_uoc_build
   assign window = wrec_q.start[VA_W-1:5] + WIN_W'(part_q);
   assign set = window[SET_W-1:0];
   assign bc_set_o = set;
-  assign part_first = held_q[index_q[3:0]].parcel[3:0];
+  assign part_first = held_q[write_sel_q][index_q[3:0]].parcel[3:0];
 
   always_comb begin
     chain_next   = '0;
@@ -287,7 +297,7 @@ module nfe_uoc_build
         lines_allowed = (chain_lines >= 3'(CHAIN_LINES)) ? 2'd0 : 2'(3'(CHAIN_LINES) - chain_lines);
         for (int i = 0; i < BLOCK_UOPS; i++) begin
           if ((BLOCK_UOP_W'(i) >= index_q) && (BLOCK_UOP_W'(i) < part_end) &&
-              ({1'b0, held_q[i].parcel[3:0]} < chain_next)) begin
+              ({1'b0, held_q[write_sel_q][i].parcel[3:0]} < chain_next)) begin
             skip = skip + BLOCK_UOP_W'(1);
           end
         end
@@ -319,13 +329,13 @@ module nfe_uoc_build
     line_tag.translated = wrec_q.translated;
     line_tag.level = wrec_q.level;
     line_tag.global_page = wrec_q.global_page;
-    line_tag.first = held_q[line_start[3:0]].parcel[3:0];
+    line_tag.first = held_q[write_sel_q][line_start[3:0]].parcel[3:0];
     line_tag.way_a = (part_q && wrec_q.start[5]) ? wrec_q.line_way[1] : wrec_q.line_way[0];
     for (int s = 0; s < LINE_UOPS; s++) begin
       held_t held;
       logic [NEXT_W-1:0] stop_at;
       logic [OFF_W-1:0] at;
-      held = held_q[4'(line_start+BLOCK_UOP_W'(s))];
+      held = held_q[write_sel_q][4'(line_start+BLOCK_UOP_W'(s))];
       at = held.parcel[3:0];
       stop_at = NEXT_W'(at) + NEXT_W'(held.len);
       if (BLOCK_UOP_W'(s) < line_count) begin
@@ -423,46 +433,78 @@ module nfe_uoc_build
       ~(ways_t'(1) << victim);
 
   logic next_part;
+  logic part_last;
+  logic no_second;
+  logic write_done;
+  logic complete;
 
   assign next_part = part_done || nothing || give_up;
+  assign part_last = write && ((line_start + line_count) >= part_end);
+  assign no_second = part_q || (first_count >= total_q);
+
+  // the last write of a part moves on in the same cycle, so a block of two lines takes two cycles
+  assign write_done = busy_q && (lines_reported(wrec_q) || ((next_part || part_last) && no_second));
+
+  assign complete = rec_pop && (open_q ? ok_q : start_ok) && head.buildable && !lines_reported(
+      head
+  ) && (fill_next != '0);
 
   always_ff @(posedge clk_i) begin
     if (rst_i || flush) begin
       busy_q <= 1'b0;
+      pend_q <= 1'b0;
       part_q <= 1'b0;
       fresh_q <= 1'b1;
       index_q <= '0;
       lines_left_q <= '0;
       total_q <= '0;
-    end else if (!busy_q) begin
-      if (rec_pop && (open_q ? ok_q : start_ok) && head.buildable && !lines_reported(
-              head
-          ) && (fill_next != '0)) begin
-        busy_q  <= 1'b1;
-        part_q  <= 1'b0;
-        fresh_q <= 1'b1;
-        index_q <= '0;
-        total_q <= fill_next;
-      end
-    end else if (lines_reported(wrec_q)) begin
-      busy_q <= 1'b0;
-    end else if (busy_q && next_part) begin
+      fill_sel_q <= 1'b0;
+      write_sel_q <= 1'b0;
+    end else if (!busy_q || write_done) begin
+      busy_q  <= 1'b0;
+      part_q  <= 1'b0;
       fresh_q <= 1'b1;
-      if (part_q) begin
-        busy_q <= 1'b0;
+      index_q <= '0;
+      if (complete) begin
+        busy_q <= 1'b1;
+        total_q <= fill_next;
+        write_sel_q <= fill_sel_q;
+        fill_sel_q <= !fill_sel_q;
+      end else if (pend_q && !lines_reported(prec_q)) begin
+        busy_q <= 1'b1;
+        pend_q <= 1'b0;
+        total_q <= ptotal_q;
+        write_sel_q <= fill_sel_q;
+        fill_sel_q <= !fill_sel_q;
       end else begin
+        pend_q <= 1'b0;
+      end
+    end else begin
+      if (next_part || part_last) begin
+        fresh_q <= 1'b1;
         part_q  <= 1'b1;
         index_q <= first_count;
+      end else if (write) begin
+        fresh_q <= 1'b0;
+        index_q <= line_start + line_count;
+        lines_left_q <= lines_allowed - 2'd1;
       end
-    end else if (write) begin
-      fresh_q <= 1'b0;
-      index_q <= line_start + line_count;
-      lines_left_q <= lines_allowed - 2'd1;
+      if (complete) begin
+        pend_q   <= 1'b1;
+        ptotal_q <= fill_next;
+      end else if (lines_reported(prec_q)) begin
+        pend_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!busy_q && rec_pop) wrec_q <= head;
+    if ((!busy_q || write_done) && complete) begin
+      wrec_q <= head;
+    end else if ((!busy_q || write_done) && pend_q) begin
+      wrec_q <= prec_q;
+    end
+    if (busy_q && !write_done && complete) prec_q <= head;
   end
 
   always_ff @(posedge clk_i) begin
