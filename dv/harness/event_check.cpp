@@ -448,6 +448,13 @@ bool uoc_hit_rate(double &percent) {
   return true;
 }
 
+bool uoc_hit_latency(uint64_t &worst, uint64_t &count) {
+  if (!state.uoc_present) return false;
+  worst = state.latency_hit.max;
+  count = state.latency_hit.count;
+  return true;
+}
+
 void uoc_report(FILE *out) {
   auto ratio = [](uint64_t a, uint64_t b) { return b ? double(a) / double(b) : 0.0; };
   if (!state.uoc_present) {

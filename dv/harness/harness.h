@@ -117,6 +117,7 @@ struct Options {
   bool fill_at_redirect = false;
   double expect_delivery = 0;
   double expect_hit_rate = 0;
+  unsigned expect_hit_latency = 0;
   unsigned uoc_parity_flips = 0;
   double upc_target = 0;
   bool quiet = false;
@@ -262,6 +263,7 @@ bool events_final(std::string &err);
 void events_report(FILE *out);
 void uoc_report(FILE *out);
 bool uoc_hit_rate(double &percent);
+bool uoc_hit_latency(uint64_t &worst, uint64_t &count);
 void uoc_latency_sample(uint64_t latency, unsigned ftq_idx);
 void uoc_delivered(unsigned ftq_idx);
 

@@ -37,7 +37,7 @@ void usage() {
                "                   [--max-cycles C] [--interrupts N] [--debug-halts N] [--axi-errors N]\n"
                "                   [--reset-at C1,C2,...] [--parity-flips N] [--upc-target X] [--quiet]\n"
                "                   [--fill-at-redirect] [--uoc-parity-flips N] [--expect-delivery UOPS]\n"
-               "                   [--expect-hit-rate PERCENT]\n");
+               "                   [--expect-hit-rate PERCENT] [--expect-hit-latency CYCLES]\n");
 }
 
 bool parse_options(int argc, char **argv, Options &options) {
@@ -81,6 +81,8 @@ bool parse_options(int argc, char **argv, Options &options) {
       options.expect_delivery = std::strtod(value.c_str(), nullptr);
     else if (name == "--expect-hit-rate")
       options.expect_hit_rate = std::strtod(value.c_str(), nullptr);
+    else if (name == "--expect-hit-latency" && numeric)
+      options.expect_hit_latency = unsigned(number);
     else if (name == "--upc-target")
       options.upc_target = std::strtod(value.c_str(), nullptr);
     else if (name == "--resolve") {
@@ -400,6 +402,14 @@ int main(int argc, char **argv) {
     else if (hit_rate < options.expect_hit_rate)
       failure = "micro-op cache hit rate " + std::to_string(hit_rate) + "%, target at least " +
                 std::to_string(options.expect_hit_rate) + "%";
+  }
+  uint64_t worst_latency = 0, hit_redirects = 0;
+  if (options.expect_hit_latency && failure.empty()) {
+    if (!uoc_hit_latency(worst_latency, hit_redirects) || !hit_redirects)
+      failure = "redirect latency on a micro-op cache hit not measured";
+    else if (worst_latency > options.expect_hit_latency)
+      failure = "redirect latency on a micro-op cache hit up to " + std::to_string(worst_latency) +
+                " cycles, target at most " + std::to_string(options.expect_hit_latency);
   }
   std::printf("branch MPKI              %.3f (%llu mispredict redirects)\n",
               1000.0 * ratio(stats.mispredicts, stats.committed), (unsigned long long)stats.mispredicts);

@@ -125,6 +125,20 @@ module nfe_uoc_decide
     end
   end
 
+  // ways whose data a lookup into an idle decision stage reads at once; the compare leaves out
+  // the kill and write terms, which depend on this read through the build buffer
+  ways_t [1:0] early_match;
+
+  for (genvar w = 0; w < 2; w++) begin : g_early
+    always_comb begin
+      for (int way = 0; way < UOC_WAYS; way++) begin
+        early_match[w][way] = lk_valid_i[w][way] &&
+            tag_matches(lk_tag_i[w][way], window[w], lookup.translated, lookup.asid) &&
+            ((w == 0) || reach_second);
+      end
+    end
+  end
+
   // coverage stage
   logic t2_valid_q;
   entry_t t2_q;
@@ -217,10 +231,13 @@ module nfe_uoc_decide
   entry_t head;
   logic head_valid;
   logic pop;
+  logic bypass;
 
+  // the coverage stage decides at once when no older block waits
   assign rd_next = rd_ptr_q + DQ_PTR_W'(1);
-  assign head_valid = (count_q != '0);
-  assign head = dq_q[rd_ptr_q];
+  assign bypass = (count_q == '0) && t2_valid_q;
+  assign head_valid = (count_q != '0) || t2_valid_q;
+  assign head = bypass ? t2_entry : dq_q[rd_ptr_q];
 
   // state of the block before the head
   logic prev_valid_q;
@@ -250,11 +267,13 @@ module nfe_uoc_decide
   // data of the head, read one cycle earlier
   logic loaded_q;
   logic [DQ_PTR_W-1:0] loaded_slot_q;
+  logic early_q;
+  ways_t [1:0] early_en_q;
   logic head_loaded;
   logic [1:0][UOC_WAYS-1:0][LINE_UOPS-1:0] slot_error;
   logic data_error;
 
-  assign head_loaded = loaded_q && (loaded_slot_q == rd_ptr_q);
+  assign head_loaded = bypass ? early_q : (loaded_q && (loaded_slot_q == rd_ptr_q));
 
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
@@ -350,7 +369,9 @@ module nfe_uoc_decide
     read_set = t2_q.set;
     read_ways = t2_use;
     read_want = t2_valid_q && (t2_entry.hit != '0) && !t2_entry.gone;
-    if (head_valid && !pop) begin
+    if (bypass) begin
+      read_want = !pop && !early_q && (t2_entry.hit != '0) && !t2_entry.gone;
+    end else if (head_valid && !pop) begin
       read_from_queue = 1'b1;
       read_slot = rd_ptr_q;
       read_bank = head.start[5];
@@ -369,33 +390,50 @@ module nfe_uoc_decide
 
   assign read_go = read_want && out_free_next && !flush && !rst_i;
 
+  // a lookup that finds nothing in flight reads its data in the tag cycle, so a hit after a
+  // redirect is written to the queue in the next cycle
+  logic early_go;
+  logic early_keep;
+
+  assign early_go = lookup.valid && (count_q == '0) && !t2_valid_q && !read_go && !flush &&
+      !rst_i && (early_match != '0);
+  assign early_keep = bypass && early_q && !pop && !flush;
+
   logic [1:0] bank_window;
 
   // the first window sits in the bank of its lowest set bit
-  assign bank_window[0] = read_bank;
-  assign bank_window[1] = !read_bank;
+  assign bank_window[0] = read_go ? read_bank : lookup.start[5];
+  assign bank_window[1] = !bank_window[0];
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_read
     logic w;
     assign w = bank_window[bank];
-    assign rd_en_o[bank] = read_go ? read_ways[w] : '0;
-    assign rd_row_o[bank] = DATA_ROW_W'(read_set[w][SET_W-1:1]);
+    assign rd_en_o[bank] = read_go ? read_ways[w] : (early_go ? early_match[w] : '0);
+    assign rd_row_o[bank] = read_go ? DATA_ROW_W'(read_set[w][SET_W-1:1]) :
+        DATA_ROW_W'(lk_set_o[w][SET_W-1:1]);
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_i || flush) begin
       loaded_q <= 1'b0;
       loaded_slot_q <= '0;
+      early_q <= 1'b0;
+      early_en_q <= '0;
     end else begin
-      loaded_q <= read_go;
+      loaded_q <= read_go || early_keep;
       if (read_go) loaded_slot_q <= read_slot;
+      else if (early_keep) loaded_slot_q <= wr_ptr_q;
+      early_q <= early_go;
+      early_en_q <= early_go ? rd_en_o : '0;
     end
   end
 
   // queue pointers
   logic push;
+  logic pull;
 
-  assign push = t2_valid_q && !flush;
+  assign push = t2_valid_q && !flush && !(bypass && pop);
+  assign pull = pop && !bypass;
 
   always_ff @(posedge clk_i) begin
     if (rst_i || flush) begin
@@ -404,8 +442,8 @@ module nfe_uoc_decide
       count_q  <= '0;
     end else begin
       if (push) wr_ptr_q <= wr_ptr_q + DQ_PTR_W'(1);
-      if (pop) rd_ptr_q <= rd_next;
-      count_q <= count_q + DQ_COUNT_W'(push) - DQ_COUNT_W'(pop);
+      if (pull) rd_ptr_q <= rd_next;
+      count_q <= count_q + DQ_COUNT_W'(push) - DQ_COUNT_W'(pull);
     end
   end
 
@@ -501,6 +539,7 @@ module nfe_uoc_decide
       logic w;
       w = loaded_bank ^ bank[0];
       if (loaded_q) data_busy_o[bank] = data_busy_o[bank] | loaded_ways[w];
+      if (early_q) data_busy_o[bank] = data_busy_o[bank] | early_en_q[bank];
     end
   end
 
