@@ -498,9 +498,16 @@ block waits in its half until the other half has written its last line. The firs
 appends to the chain of that window when the chain holds the block's first
 micro-op there or ends where it starts, skipping what the chain already holds,
 and otherwise clears the chain and starts a new one. A chain never exceeds
-three lines. A line goes to an invalid way first, then to ways in turn, never
-to a way that a block between lookup and stream will read, and never to a
-macro whose output a block still uses. A block that arrives while one half
+three lines. A line goes to an invalid way first, then in turn to a way whose
+line has not been streamed since it was written or last aged, never to a way
+that a block between lookup and stream will read, and never to a macro whose
+output a block still uses. Each line has a used bit, cleared when the line is
+written and set by every hit that streams it. When every other way of the set
+is used, the write is declined, the rest of the block's window is not built,
+and the next way in turn is aged (its used bit cleared). A loop that needs one
+line more than a set holds then misses on that line alone instead of on every
+line of the set in turn, and a new working set takes over a set after one
+declined write per way. A block that arrives while one half
 is writing and the other holds a waiting block, that faulted, or whose lines
 were reported (before its last line is written) is delivered but not built. A window ends before a fault, a page-crossing instruction, a fused pair
 whose ADDI starts in the next window, a straddling tail in a line that its own

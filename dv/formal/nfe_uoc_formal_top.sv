@@ -109,6 +109,10 @@ module nfe_uoc_formal_top
   uoc_tag_t [1:0][UOC_WAYS-1:0] lk_tag;
   logic [SET_W-1:0] bc_set;
   ways_t bc_valid;
+  ways_t bc_used;
+  logic age;
+  logic [SET_W-1:0] age_set;
+  logic [SLOT_W-1:0] age_way;
   uoc_tag_t [UOC_WAYS-1:0] bc_tag;
   logic [4:0] clr_valid;
   logic [4:0][SET_W-1:0] clr_set;
@@ -152,7 +156,14 @@ module nfe_uoc_formal_top
       .lk_tag_o(lk_tag),
       .bc_set_i(bc_set),
       .bc_valid_o(bc_valid),
+      .bc_used_o(bc_used),
       .bc_tag_o(bc_tag),
+      .use_i(load),
+      .use_set_i(load_set),
+      .use_ways_i(load_ways),
+      .age_i(age),
+      .age_set_i(age_set),
+      .age_way_i(age_way),
       .clr_valid_i(clr_valid),
       .clr_set_i(clr_set),
       .clr_ways_i(clr_ways),
@@ -221,6 +232,7 @@ module nfe_uoc_formal_top
       .brec_i(brec),
       .bc_set_o(bc_set),
       .bc_valid_i(bc_valid),
+      .bc_used_i(bc_used),
       .bc_tag_i(bc_tag),
       .lock_ways_i(lock_ways),
       .data_busy_i(data_busy),
@@ -231,7 +243,10 @@ module nfe_uoc_formal_top
       .wr_data_o(wr_data),
       .clr_valid_o(clr_valid[4]),
       .clr_set_o(clr_set[4]),
-      .clr_ways_o(clr_ways[4])
+      .clr_ways_o(clr_ways[4]),
+      .age_o(age),
+      .age_set_o(age_set),
+      .age_way_o(age_way)
   );
 
   // the solver starts from an arbitrary state, so the first cycle is held in reset

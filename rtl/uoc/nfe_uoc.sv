@@ -29,6 +29,13 @@ module nfe_uoc
   uoc_tag_t [1:0][UOC_WAYS-1:0] lk_tag;
   logic [SET_W-1:0] bc_set;
   ways_t bc_valid;
+  ways_t bc_used;
+  logic age;
+  logic [SET_W-1:0] age_set;
+  logic [SLOT_W-1:0] age_way;
+  logic load;
+  logic [1:0][SET_W-1:0] load_set;
+  ways_t [1:0] load_ways;
   uoc_tag_t [UOC_WAYS-1:0] bc_tag;
   logic [CLEARS-1:0] clr_valid;
   logic [CLEARS-1:0][SET_W-1:0] clr_set;
@@ -55,7 +62,14 @@ module nfe_uoc
       .lk_tag_o(lk_tag),
       .bc_set_i(bc_set),
       .bc_valid_o(bc_valid),
+      .bc_used_o(bc_used),
       .bc_tag_o(bc_tag),
+      .use_i(load),
+      .use_set_i(load_set),
+      .use_ways_i(load_ways),
+      .age_i(age),
+      .age_set_i(age_set),
+      .age_way_i(age_way),
       .clr_valid_i(clr_valid),
       .clr_set_i(clr_set),
       .clr_ways_i(clr_ways),
@@ -71,15 +85,12 @@ module nfe_uoc
   ways_t [1:0] rd_en;
   logic [1:0][DATA_ROW_W-1:0] rd_row;
   uoc_line_t [1:0][UOC_WAYS-1:0] rdata;
-  logic load;
   ftq_idx_t load_idx;
   vaddr_t load_start;
   logic load_taken;
   vaddr_t load_target;
   logic [BLOCK_UOP_W-1:0] load_count;
   uoc_pick_t [BLOCK_UOPS-1:0] load_pick;
-  logic [1:0][SET_W-1:0] load_set;
-  ways_t [1:0] load_ways;
   logic out_busy;
   logic out_done;
   logic out_load_done;
@@ -174,6 +185,7 @@ module nfe_uoc
       .brec_i(brec),
       .bc_set_o(bc_set),
       .bc_valid_i(bc_valid),
+      .bc_used_i(bc_used),
       .bc_tag_i(bc_tag),
       .lock_ways_i(lock_ways),
       .data_busy_i(data_busy),
@@ -184,7 +196,10 @@ module nfe_uoc
       .wr_data_o(wr_data),
       .clr_valid_o(clr_valid[4]),
       .clr_set_o(clr_set[4]),
-      .clr_ways_o(clr_ways[4])
+      .clr_ways_o(clr_ways[4]),
+      .age_o(age),
+      .age_set_o(age_set),
+      .age_way_o(age_way)
   );
 
   // micro-op data, one macro per bank and way; a write never meets a read of its macro

@@ -18,6 +18,7 @@ module nfe_uoc_build
     // tags of the set being written
     output logic [SET_W-1:0] bc_set_o,
     input ways_t bc_valid_i,
+    input ways_t bc_used_i,
     input uoc_tag_t [UOC_WAYS-1:0] bc_tag_i,
     input ways_t lock_ways_i,
     input ways_t [1:0] data_busy_i,
@@ -30,7 +31,12 @@ module nfe_uoc_build
     output uoc_line_t wr_data_o,
     output logic clr_valid_o,
     output logic [SET_W-1:0] clr_set_o,
-    output ways_t clr_ways_o
+    output ways_t clr_ways_o,
+
+    // line aged by a declined write
+    output logic age_o,
+    output logic [SET_W-1:0] age_set_o,
+    output logic [SLOT_W-1:0] age_way_o
 );
 
   localparam int unsigned REC_DEPTH = 8;
@@ -363,17 +369,22 @@ module nfe_uoc_build
     line_tag = tag_seal(line_tag);
   end
 
-  // victim: an unlocked way outside the chain being appended, invalid ones first
+  // victim: an unlocked way outside the chain being appended, invalid ones first, and never a
+  // line streamed since it was written or last aged; when every usable line is in use the
+  // write is declined and one line is aged, so a set that a loop overfills keeps most of it
   logic bank;
   ways_t usable;
+  ways_t replaceable;
   ways_t ready_ways;
   ways_t preferred;
   logic victim_found;
   logic [SLOT_W-1:0] victim;
+  logic [SLOT_W-1:0] oldest;
 
   assign bank = window[0];
   assign usable = ~lock_ways_i & ~(append ? chain : '0);
-  assign ready_ways = usable & ~data_busy_i[bank];
+  assign replaceable = ~bc_valid_i | ~bc_used_i | (append ? '0 : chain);
+  assign ready_ways = usable & replaceable & ~data_busy_i[bank];
   assign preferred = ready_ways & (~bc_valid_i | (append ? '0 : chain));
 
   always_comb begin
@@ -393,6 +404,16 @@ module nfe_uoc_build
     end
   end
 
+  always_comb begin
+    oldest = '0;
+    for (int i = UOC_WAYS - 1; i >= 0; i--) begin
+      logic [SLOT_W-1:0] way;
+      way = (rr_q + SLOT_W'(i) >= SLOT_W'(UOC_WAYS)) ? rr_q + SLOT_W'(i) - SLOT_W'(UOC_WAYS) :
+          rr_q + SLOT_W'(i);
+      if (usable[way]) oldest = way;
+    end
+  end
+
   // one step of the write phase
   logic part_done;
   logic nothing;
@@ -401,10 +422,14 @@ module nfe_uoc_build
 
   assign part_done = (index_q >= part_end);
   assign nothing = (line_start >= part_end) || (lines_allowed == '0);
-  assign give_up = (usable == '0);
+  assign give_up = ((usable & replaceable) == '0);
   assign write = busy_q && !part_done && !nothing && victim_found && !flush && !lines_reported(
       wrec_q
   );
+
+  assign age_o = busy_q && !part_done && !nothing && give_up && (usable != '0) && !flush;
+  assign age_set_o = set;
+  assign age_way_o = oldest;
 
   assign wr_valid_o = write;
   assign wr_set_o = set;
@@ -510,7 +535,7 @@ module nfe_uoc_build
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       rr_q <= '0;
-    end else if (write) begin
+    end else if (write || age_o) begin
       rr_q <= (rr_q == SLOT_W'(UOC_WAYS - 1)) ? '0 : rr_q + SLOT_W'(1);
     end
   end

@@ -20,7 +20,16 @@ module nfe_uoc_tags
     // build read of one set
     input logic [SET_W-1:0] bc_set_i,
     output ways_t bc_valid_o,
+    output ways_t bc_used_o,
     output uoc_tag_t [UOC_WAYS-1:0] bc_tag_o,
+
+    // lines that a hit streams, and a line that a declined build ages
+    input logic use_i,
+    input logic [1:0][SET_W-1:0] use_set_i,
+    input ways_t [1:0] use_ways_i,
+    input logic age_i,
+    input logic [SET_W-1:0] age_set_i,
+    input logic [SLOT_W-1:0] age_way_i,
 
     // valid clears for parity errors and replaced chains
     input logic [CLEARS-1:0] clr_valid_i,
@@ -119,6 +128,28 @@ module nfe_uoc_tags
     if (wr_valid_i) tag_q[wr_set_i][wr_way_i] <= wr_tag_i;
   end
 
+  // a line is written unused and marked used by every hit that streams it
+  logic [SETS-1:0][UOC_WAYS-1:0] used_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      used_q <= '0;
+    end else begin
+      for (int s = 0; s < SETS; s++) begin
+        for (int w = 0; w < UOC_WAYS; w++) begin
+          if (wr_valid_i && (wr_set_i == SET_W'(s)) && (wr_way_i == SLOT_W'(w))) begin
+            used_q[s][w] <= 1'b0;
+          end else if (use_i && (((use_set_i[0] == SET_W'(s)) && use_ways_i[0][w]) ||
+                                 ((use_set_i[1] == SET_W'(s)) && use_ways_i[1][w]))) begin
+            used_q[s][w] <= 1'b1;
+          end else if (age_i && (age_set_i == SET_W'(s)) && (age_way_i == SLOT_W'(w))) begin
+            used_q[s][w] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // reads
   for (genvar window = 0; window < 2; window++) begin : g_lookup
     assign lk_valid_o[window] = valid_q[lk_set_i[window]];
@@ -127,6 +158,7 @@ module nfe_uoc_tags
   end
 
   assign bc_valid_o = valid_q[bc_set_i];
+  assign bc_used_o = used_q[bc_set_i];
   assign bc_tag_o = tag_q[bc_set_i];
 
   assign valid_o = valid_q;
