@@ -1074,6 +1074,10 @@ module tb_uoc
     next.want = want;
     script.push_back(next);
     tick(40);
+
+    // the decoder model may take longer than that over a block of small groups, and the
+    // next block's redirect would drop the build
+    for (int i = 0; i < 200 && (script.size() > 0 || order.size() > 0); i++) tick(1);
   endtask
 
   task automatic put32(longint unsigned va, logic [31:0] bits);
