@@ -460,10 +460,9 @@ decision     data parity of the micro-ops the block uses, decision to ``nfe_alig
              and on a hit the first group of up to eight micro-ops to the queue
 ============ ========================================================================
 
-A block that finds the decision queue empty is decided from the coverage stage
-itself, and when its data was read in the lookup cycle the decision falls in
-the coverage cycle. Otherwise the block enters the queue and is decided one
-cycle later at the earliest. The lookup comes with the block leaving the
+A block whose data was read in the lookup cycle is decided from the coverage
+stage itself, in the coverage cycle. Any other block enters the decision queue
+and is decided one cycle later at the earliest. The lookup comes with the block leaving the
 I-cache tag stage, one cycle after s1, so a redirect reaches the queue head in
 5 cycles on a hit: registered redirect (0), s0 (1), s1 and I-cache read (2),
 lookup and data read (3), coverage, decision and queue write (4), head (5).

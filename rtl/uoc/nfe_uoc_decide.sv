@@ -232,11 +232,13 @@ module nfe_uoc_decide
   logic head_valid;
   logic pop;
   logic bypass;
+  logic early_q;
+  ways_t [1:0] early_en_q;
 
   // the coverage stage decides at once when no older block waits
   assign rd_next = rd_ptr_q + DQ_PTR_W'(1);
-  assign bypass = (count_q == '0) && t2_valid_q;
-  assign head_valid = (count_q != '0) || t2_valid_q;
+  assign bypass = (count_q == '0) && t2_valid_q && early_q;
+  assign head_valid = (count_q != '0) || bypass;
   assign head = bypass ? t2_entry : dq_q[rd_ptr_q];
 
   // state of the block before the head
@@ -267,8 +269,6 @@ module nfe_uoc_decide
   // data of the head, read one cycle earlier
   logic loaded_q;
   logic [DQ_PTR_W-1:0] loaded_slot_q;
-  logic early_q;
-  ways_t [1:0] early_en_q;
   logic head_loaded;
   logic [1:0][UOC_WAYS-1:0][LINE_UOPS-1:0] slot_error;
   logic data_error;

@@ -84,11 +84,11 @@ module tb_uoc
       0: bits[6:0] = 7'b0110011;
       1: bits[6:0] = 7'b1100011;
       2: begin
-        bits[6:0] = 7'b1101111;
+        bits[6:0]  = 7'b1101111;
         bits[11:7] = (salt % 2 == 0) ? 5'd0 : 5'd1;
       end
       3: begin
-        bits[6:0] = 7'b1100111;
+        bits[6:0]   = 7'b1100111;
         bits[14:12] = 3'b000;
         case (salt % 3)
           0: begin
@@ -133,7 +133,7 @@ module tb_uoc
       end else if (choice < 52 && p + 4 <= 32) begin
         logic [31:0] upper;
         logic [31:0] addi;
-        logic [4:0] rd;
+        logic [ 4:0] rd;
         rd = 5'(5 + below(20));
         upper = {20'(rnd()), rd, (below(2) == 0) ? 7'b0110111 : 7'b0010111};
         addi = {12'(rnd()), rd, 3'b000, rd, 7'b0010011};
@@ -225,9 +225,8 @@ module tb_uoc
   endfunction
 
   function automatic bit fuses(instr_t upper, instr_t addi);
-    return is_upper(upper) && !addi.rvc && addi.bits[6:0] == 7'b0010011 &&
-        addi.bits[14:12] == 3'b000 && addi.bits[11:7] == upper.bits[11:7] &&
-        addi.bits[19:15] == upper.bits[11:7];
+    return is_upper(upper) && !addi.rvc && addi.bits[6:0] == 7'b0010011 && addi.bits[14:12] ==
+        3'b000 && addi.bits[11:7] == upper.bits[11:7] && addi.bits[19:15] == upper.bits[11:7];
   endfunction
 
   function automatic uop_t uop_of(instr_t instr);
@@ -271,9 +270,9 @@ module tb_uoc
     int unsigned want;
   } block_t;
 
-  function automatic block_t make_block(int unsigned idx, longint unsigned start, int unsigned end_off,
-                                        bit taken, br_kind_e kind, longint unsigned target,
-                                        bit fault, longint unsigned first);
+  function automatic block_t make_block(int unsigned idx, longint unsigned start,
+                                        int unsigned end_off, bit taken, br_kind_e kind,
+                                        longint unsigned target, bit fault, longint unsigned first);
     block_t b;
     longint unsigned last;
     longint unsigned va;
@@ -300,8 +299,8 @@ module tb_uoc
       uop_t uop;
       int unsigned span;
       instr = instr_at(va);
-      uop = uop_of(instr);
-      span = instr.len;
+      uop   = uop_of(instr);
+      span  = instr.len;
       if (is_upper(instr) && va + 4 <= last) begin
         instr_t addi;
         addi = instr_at(va + 4);
@@ -312,7 +311,7 @@ module tb_uoc
           span = 4;
         end
       end
-      uop.offset = OFF_W'((va - start) / 2);
+      uop.offset  = OFF_W'((va - start) / 2);
       uop.ftq_idx = ftq_idx_t'(idx);
       if (uop.br != BR_NONE && va + 2 * span - 2 == last && uop.br == kind) b.branch_ok = 1;
       b.uops[b.count] = uop;
@@ -320,7 +319,7 @@ module tb_uoc
       va += 2 * span;
     end
     if (va > last + 2) begin
-      b.straddle = 1;
+      b.straddle   = 1;
       b.next_first = va;
     end
     if (b.count > 0) begin
@@ -515,8 +514,7 @@ module tb_uoc
       if (taken && below(1000) < p_stale) kind = br_kind_e'((kind % 6) + 1);
     end
     if (taken) target = random_target();
-    b = make_block(idx_next, start, end_off, taken, kind, target,
-                   chance(p_fault), first);
+    b = make_block(idx_next, start, end_off, taken, kind, target, chance(p_fault), first);
     if (!taken && below(1000) < p_stale && b.count > 0 && !b.straddle) begin
       b.taken = 1;
       b.kind = BR_JUMP;
@@ -650,7 +648,8 @@ module tb_uoc
     line0 = translate(b.start) >> 6;
     s = int'((b.start >> 1) & 15);
     ok = ensure_line(line0);
-    if (ok && b.start[5] && ((line0 & 63) != 63) && (s + b.end_off >= 16)) ok = ensure_line(line0 + 1);
+    if (ok && b.start[5] && ((line0 & 63) != 63) && (s + b.end_off >= 16))
+      ok = ensure_line(line0 + 1);
     return ok;
   endfunction
 
@@ -695,16 +694,17 @@ module tb_uoc
     // forced events of the directed scenarios
     if (force_evict) begin
       force_evict = 0;
-      if (line_here.exists(force_evict_line) && line_here[force_evict_line]) evict(force_evict_line);
+      if (line_here.exists(force_evict_line) && line_here[force_evict_line])
+        evict(force_evict_line);
     end
     if (force_redirect || force_fence || force_sfence) begin
       r_valid = 1;
       r_flush_all = 1;
       r_idx = ftq_idx_t'(last_pop_valid ? last_pop_idx : 0);
       if (force_fence) begin
-        r_cause = CAUSE_FENCE_I;
+        r_cause   = CAUSE_FENCE_I;
         rep_valid = 1;
-        rep_all = 1;
+        rep_all   = 1;
         fences++;
       end else if (force_sfence) begin
         r_cause = CAUSE_SFENCE_VMA;
@@ -713,7 +713,8 @@ module tb_uoc
         r_vaddr = force_sfence_va;
         remap(asid_now, vpage_index(force_sfence_va));
         if (map_global[vpage_index(force_sfence_va)]) begin
-          map_pa[3-asid_now][vpage_index(force_sfence_va)] = map_pa[asid_now][vpage_index(force_sfence_va)];
+          map_pa[3-asid_now][vpage_index(force_sfence_va)] =
+              map_pa[asid_now][vpage_index(force_sfence_va)];
         end
         if (force_sfence_va < 64'h2000) fill_plain(64'h1f00, 64'h2000);
         else fill_plain(64'h2000, 64'h2100);
@@ -731,7 +732,7 @@ module tb_uoc
       if (correction_wait == 0) begin
         r_valid = 1;
         r_cause = CAUSE_PREDECODE;
-        r_idx = ftq_idx_t'(correction_idx);
+        r_idx   = ftq_idx_t'(correction_idx);
         corrections++;
       end
     end else if (!rst && redirect_wait != 0) begin
@@ -750,9 +751,9 @@ module tb_uoc
       if (pick < p_redirect) begin
         r_cause = CAUSE_MISPREDICT;
       end else if (pick < p_redirect + p_fence) begin
-        r_cause = CAUSE_FENCE_I;
+        r_cause   = CAUSE_FENCE_I;
         rep_valid = 1;
-        rep_all = 1;
+        rep_all   = 1;
         fences++;
       end else if (pick < p_redirect + p_fence + p_sfence) begin
         int unsigned v;
@@ -782,7 +783,7 @@ module tb_uoc
           end
         end
       end else begin
-        r_cause = CAUSE_CONTEXT;
+        r_cause  = CAUSE_CONTEXT;
         asid_now = 3 - asid_now;
       end
     end
@@ -831,8 +832,8 @@ module tb_uoc
     end
     if (!rst && !rep_valid && chance(p_stray)) begin
       rep_valid = 1;
-      rep_set = below(64);
-      rep_way = below(8);
+      rep_set   = below(64);
+      rep_way   = below(8);
       if (way_used[rep_set][rep_way]) rep_valid = 0;
     end
 
@@ -884,25 +885,29 @@ module tb_uoc
         pop = 1;
         pops++;
         last_pop_valid = 1;
-        last_pop_idx = head.idx;
-        if (head.want == 1 && !align_if.dec_hit) fail($sformatf("block %0d at %0h missed, expected a hit", head.idx, head.start));
-        if (head.want == 2 && align_if.dec_hit) fail($sformatf("block %0d at %0h hit, expected a miss", head.idx, head.start));
+        last_pop_idx   = head.idx;
+        if (head.want == 1 && !align_if.dec_hit)
+          fail($sformatf("block %0d at %0h missed, expected a hit", head.idx, head.start));
+        if (head.want == 2 && align_if.dec_hit)
+          fail($sformatf("block %0d at %0h hit, expected a miss", head.idx, head.start));
         if (head.want != 0) checks++;
         if (align_if.dec_hit) begin
           hits++;
-          if (must_miss) fail($sformatf("block %0d at %0h hit but must miss", head.idx, head.start));
+          if (must_miss)
+            fail($sformatf("block %0d at %0h hit but must miss", head.idx, head.start));
           if (last_order_valid() && !prev_was_hit() && prev_straddled()) s5_hits++;
         end else begin
           if (align_if.dec_skip != skip) begin
-            fail($sformatf("block %0d dec_skip %0d expected %0d", head.idx, align_if.dec_skip, skip));
+            fail($sformatf("block %0d dec_skip %0d expected %0d", head.idx, align_if.dec_skip, skip
+                 ));
           end
           s_valid = 1;
           s_idx = ftq_idx_t'(head.idx);
           s_straddle = head.straddle;
           if (head.correct) begin
             correction_wait = 2;
-            correction_idx = head.idx;
-            correction_pc = head.start + 2 * (head.end_off + 1);
+            correction_idx  = head.idx;
+            correction_pc   = head.start + 2 * (head.end_off + 1);
           end
         end
         if (head.fault || head.redirect_after) redirect_wait = 3;
@@ -934,13 +939,13 @@ module tb_uoc
         b_idx = ftq_idx_t'(order[0].idx);
         for (int lane = 0; lane < 6; lane++) begin
           if (lane < int'(n) && dec_pos < order[0].count) begin
-            b_v[lane] = 1'b1;
+            b_v[lane]   = 1'b1;
             b_uop[lane] = order[0].uops[dec_pos];
             dec_pos++;
           end
         end
         if (dec_pos >= order[0].count) begin
-          b_end = 1;
+          b_end   = 1;
           dec_pos = 0;
           void'(order.pop_front());
           void'(order_hit.pop_front());
@@ -952,8 +957,10 @@ module tb_uoc
     if (stream_if.valid) begin
       bit known;
       known = 0;
-      foreach (order[i]) if (order_hit[i] && ftq_idx_t'(order[i].idx) == stream_if.ftq_idx) known = 1;
-      if (!known && !r_valid) fail($sformatf("stream write of block %0d without a hit", stream_if.ftq_idx));
+      foreach (order[i])
+      if (order_hit[i] && ftq_idx_t'(order[i].idx) == stream_if.ftq_idx) known = 1;
+      if (!known && !r_valid)
+        fail($sformatf("stream write of block %0d without a hit", stream_if.ftq_idx));
     end
 
     #1;
@@ -962,17 +969,29 @@ module tb_uoc
       for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
         if (stream_if.uop_v[lane]) begin
           if (order_pos >= order[0].count) begin
-            fail($sformatf("block %0d streams more than %0d micro-ops", order[0].idx, order[0].count));
+            fail($sformatf("block %0d streams more than %0d micro-ops", order[0].idx, order[0].count
+                 ));
           end else if (stream_if.uop[lane] !== order[0].uops[order_pos]) begin
-            fail($sformatf("block %0d micro-op %0d at %0h: got pc %0h instr %0h fused %0d off %0d last %0d pt %0d tg %0h, expected pc %0h instr %0h fused %0d off %0d last %0d pt %0d tg %0h",
-                           order[0].idx, order_pos, order[0].start, stream_if.uop[lane].pc,
-                           stream_if.uop[lane].instr, stream_if.uop[lane].fused,
-                           stream_if.uop[lane].offset, stream_if.uop[lane].last,
-                           stream_if.uop[lane].pred_taken, stream_if.uop[lane].pred_target,
-                           order[0].uops[order_pos].pc, order[0].uops[order_pos].instr,
-                           order[0].uops[order_pos].fused, order[0].uops[order_pos].offset,
-                           order[0].uops[order_pos].last, order[0].uops[order_pos].pred_taken,
-                           order[0].uops[order_pos].pred_target));
+            fail($sformatf(
+                 "block %0d micro-op %0d at %0h: got pc %0h instr %0h fused %0d off %0d last %0d pt %0d tg %0h, expected pc %0h instr %0h fused %0d off %0d last %0d pt %0d tg %0h",
+                 order[0].idx,
+                 order_pos,
+                 order[0].start,
+                 stream_if.uop[lane].pc,
+                 stream_if.uop[lane].instr,
+                 stream_if.uop[lane].fused,
+                 stream_if.uop[lane].offset,
+                 stream_if.uop[lane].last,
+                 stream_if.uop[lane].pred_taken,
+                 stream_if.uop[lane].pred_target,
+                 order[0].uops[order_pos].pc,
+                 order[0].uops[order_pos].instr,
+                 order[0].uops[order_pos].fused,
+                 order[0].uops[order_pos].offset,
+                 order[0].uops[order_pos].last,
+                 order[0].uops[order_pos].pred_taken,
+                 order[0].uops[order_pos].pred_target
+                 ));
           end
           order_pos++;
           streamed_uops++;
@@ -980,8 +999,9 @@ module tb_uoc
       end
       if (stream_if.block_end) begin
         if (order_pos != order[0].count) begin
-          fail($sformatf("block %0d ends after %0d of %0d micro-ops", order[0].idx, order_pos,
-                         order[0].count));
+          fail($sformatf(
+               "block %0d ends after %0d of %0d micro-ops", order[0].idx, order_pos, order[0].count
+               ));
         end
         order_pos = 0;
         void'(order.pop_front());
@@ -1077,16 +1097,21 @@ module tb_uoc
 
     // the decoder model may take longer than that over a block of small groups, and the
     // next block's redirect would drop the build
-    for (int i = 0; i < 200 && (script.size() > 0 || order.size() > 0); i++) tick(1);
+    for (int i = 0, quiet = 0; i < 200 && quiet < 3; i++) begin
+      tick(1);
+      if (script.size() > 0 || order.size() > 0 || dut.u_build.busy_q || dut.u_build.pend_q)
+        quiet = 0;
+      else quiet++;
+    end
   endtask
 
   task automatic put32(longint unsigned va, logic [31:0] bits);
-    mem[translate(va) >> 1] = bits[15:0];
-    mem[(translate(va) >> 1) + 1] = bits[31:16];
+    mem[translate(va)>>1] = bits[15:0];
+    mem[(translate(va)>>1)+1] = bits[31:16];
   endtask
 
   task automatic put16(longint unsigned va, logic [15:0] bits);
-    mem[translate(va) >> 1] = bits;
+    mem[translate(va)>>1] = bits;
   endtask
 
   // plain instructions over a range: RVC adds and 32-bit ALU operations
@@ -1214,24 +1239,59 @@ module tb_uoc
   always @(posedge clk) begin
     if (trace) begin
       if (lookup_if.valid)
-        $display("%0d LK idx=%0d start=%0h end=%0d taken=%0d kind=%0d ways=%0d/%0d cross=%0d", cycle,
-                 lookup_if.ftq_idx, lookup_if.start, lookup_if.pred.end_off, lookup_if.pred.taken,
-                 lookup_if.pred.slot[1].kind, lookup_if.line_way[0], lookup_if.line_way[1],
-                 lookup_if.line_cross);
+        $display(
+            "%0d LK idx=%0d start=%0h end=%0d taken=%0d kind=%0d ways=%0d/%0d cross=%0d",
+            cycle,
+            lookup_if.ftq_idx,
+            lookup_if.start,
+            lookup_if.pred.end_off,
+            lookup_if.pred.taken,
+            lookup_if.pred.slot[1].kind,
+            lookup_if.line_way[0],
+            lookup_if.line_way[1],
+            lookup_if.line_cross
+        );
       if (align_if.dec_valid && align_if.dec_pop)
-        $display("%0d POP idx=%0d hit=%0d skip=%0d", cycle, align_if.dec_ftq_idx, align_if.dec_hit,
-                 align_if.dec_skip);
+        $display(
+            "%0d POP idx=%0d hit=%0d skip=%0d",
+            cycle,
+            align_if.dec_ftq_idx,
+            align_if.dec_hit,
+            align_if.dec_skip
+        );
       if (dut.wr_valid)
-        $display("%0d WR set=%0d way=%0d vtag=%0h first=%0d next=%0d starts=%04h cont=%04h clr=%0d/%b data0=%0h", cycle,
-                 dut.wr_set, dut.wr_way, dut.wr_tag.vtag, dut.wr_tag.first, dut.wr_tag.next,
-                 dut.wr_tag.starts, dut.wr_tag.cont, dut.clr_valid[4], dut.clr_ways[4],
-                 dut.wr_data[0].instr);
+        $display(
+            "%0d WR set=%0d way=%0d vtag=%0h first=%0d next=%0d starts=%04h cont=%04h clr=%0d/%b data0=%0h",
+            cycle,
+            dut.wr_set,
+            dut.wr_way,
+            dut.wr_tag.vtag,
+            dut.wr_tag.first,
+            dut.wr_tag.next,
+            dut.wr_tag.starts,
+            dut.wr_tag.cont,
+            dut.clr_valid[4],
+            dut.clr_ways[4],
+            dut.wr_data[0].instr
+        );
       if (build_if.valid)
-        $display("%0d BLD idx=%0d v=%b end=%0d i0=%0h o0=%0d", cycle, build_if.ftq_idx, build_if.uop_v,
-                 build_if.block_end, build_if.uop[0].instr, build_if.uop[0].offset);
-      if (dut.rd_en != 0) $display("%0d RD en=%b rows=%0d/%0d", cycle, dut.rd_en, dut.rd_row[0], dut.rd_row[1]);
-      if (redirect_if.valid) $display("%0d REDIRECT cause=%0d idx=%0d", cycle, redirect_if.cause, redirect_if.ftq_idx);
-      if (inval_if.valid) $display("%0d INVAL all=%0d set=%0d way=%0d", cycle, inval_if.all, inval_if.set, inval_if.way);
+        $display(
+            "%0d BLD idx=%0d v=%b end=%0d i0=%0h o0=%0d",
+            cycle,
+            build_if.ftq_idx,
+            build_if.uop_v,
+            build_if.block_end,
+            build_if.uop[0].instr,
+            build_if.uop[0].offset
+        );
+      if (dut.rd_en != 0)
+        $display("%0d RD en=%b rows=%0d/%0d", cycle, dut.rd_en, dut.rd_row[0], dut.rd_row[1]);
+      if (redirect_if.valid)
+        $display("%0d REDIRECT cause=%0d idx=%0d", cycle, redirect_if.cause, redirect_if.ftq_idx);
+      if (inval_if.valid)
+        $display(
+            "%0d INVAL all=%0d set=%0d way=%0d", cycle, inval_if.all, inval_if.set, inval_if.way
+        );
     end
   end
 
@@ -1290,9 +1350,9 @@ module tb_uoc
     for (int a = 1; a <= 2; a++) for (int v = 0; v < 2; v++) remap(a, v);
     map_global[0] = 0;
     map_global[1] = 1;
-    map_pa[2][1] = map_pa[1][1];
-    map_pa[0][0] = 0;
-    map_pa[0][1] = 0;
+    map_pa[2][1]  = map_pa[1][1];
+    map_pa[0][0]  = 0;
+    map_pa[0][1]  = 0;
     for (int s = 0; s < 64; s++) for (int w = 0; w < 8; w++) way_used[s][w] = 0;
     model_flush();
     idx_next = 0;
@@ -1349,10 +1409,11 @@ module tb_uoc
         @(negedge clk);
       end
     end
-    $display("%s tb_uoc seed=%0d mode=%s sets=%0d cycles=%0d pops=%0d hits=%0d (%0d%%) s5=%0d uops=%0d must_miss=%0d resets=%0d fences=%0d sfences=%0d corrections=%0d flips=%0d checks=%0d",
-             (errors == 0 && (directed || hits > 0) && (mode != "loop" || hits * 100 >= pops * min_hit)) ? "PASS" : "FAIL", seed, mode, UOC_SETS, cycles, pops, hits,
-             pops == 0 ? 0 : hits * 100 / pops, s5_hits, streamed_uops, must_miss_seen, resets,
-             fences, sfences, corrections, flips, checks);
+    $display(
+        "%s tb_uoc seed=%0d mode=%s sets=%0d cycles=%0d pops=%0d hits=%0d (%0d%%) s5=%0d uops=%0d must_miss=%0d resets=%0d fences=%0d sfences=%0d corrections=%0d flips=%0d checks=%0d",
+        (errors == 0 && (directed || hits > 0) && (mode != "loop" || hits * 100 >= pops * min_hit)) ? "PASS" : "FAIL",
+        seed, mode, UOC_SETS, cycles, pops, hits, pops == 0 ? 0 : hits * 100 / pops, s5_hits,
+        streamed_uops, must_miss_seen, resets, fences, sfences, corrections, flips, checks);
     $finish;
   end
 
