@@ -18,6 +18,7 @@ module nfe_uoc_build
     // tags of the set being written
     output logic [SET_W-1:0] bc_set_o,
     input ways_t bc_valid_i,
+    input ways_t bc_used_i,
     input uoc_tag_t [UOC_WAYS-1:0] bc_tag_i,
     input ways_t lock_ways_i,
     input ways_t [1:0] data_busy_i,
@@ -30,7 +31,12 @@ module nfe_uoc_build
     output uoc_line_t wr_data_o,
     output logic clr_valid_o,
     output logic [SET_W-1:0] clr_set_o,
-    output ways_t clr_ways_o
+    output ways_t clr_ways_o,
+
+    // line aged by a declined write
+    output logic age_o,
+    output logic [SET_W-1:0] age_set_o,
+    output logic [SLOT_W-1:0] age_way_o
 );
 
   localparam int unsigned REC_DEPTH = 8;
@@ -45,7 +51,9 @@ module nfe_uoc_build
 
   logic flush;
 
-  assign flush = redirect.valid;
+  // a predecode correction names the newest block that nfe_align took, and the decoder keeps
+  // every block up to it, so the records and buffers hold no younger block and stay
+  assign flush = redirect.valid && redirect.flush_all;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic lines_reported(uoc_brec_t rec);
@@ -125,10 +133,17 @@ module nfe_uoc_build
   logic ok_q;
   logic [1:0] stop_q;
   logic [BLOCK_UOP_W-1:0] fill_q;
-  held_t [BLOCK_UOPS-1:0] held_q;
+  held_t [1:0][BLOCK_UOPS-1:0] held_q;
+  logic fill_sel_q;
+  logic write_sel_q;
 
   logic busy_q;
   uoc_brec_t wrec_q;
+
+  // a collected block that waits for the write phase
+  logic pend_q;
+  uoc_brec_t prec_q;
+  logic [BLOCK_UOP_W-1:0] ptotal_q;
 
   assign take = build.valid && build.ready;
   assign mine = take && head_valid;
@@ -149,8 +164,9 @@ module nfe_uoc_build
   assign block_first = {1'b0, head.start[4:1]};
   assign block_last = {1'b0, block_first} + (PARCEL_W + 1)'(head.end_off);
 
-  // a block is collected only into an idle buffer and only when nothing has dropped it
-  assign start_ok = head.buildable && !busy_q;
+  // two buffers: one collects while the other writes, and a block is collected only into a free
+  // buffer and only when nothing has dropped it
+  assign start_ok = head.buildable && !pend_q;
 
   always_comb begin
     logic ok;
@@ -213,9 +229,9 @@ module nfe_uoc_build
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
       if (mine && store[lane]) begin
-        held_q[lane_slot[lane][3:0]].uop <= pack_uop(build.uop[lane]);
-        held_q[lane_slot[lane][3:0]].parcel <= lane_parcel[lane];
-        held_q[lane_slot[lane][3:0]].len <= uop_len(build.uop[lane]);
+        held_q[fill_sel_q][lane_slot[lane][3:0]].uop <= pack_uop(build.uop[lane]);
+        held_q[fill_sel_q][lane_slot[lane][3:0]].parcel <= lane_parcel[lane];
+        held_q[fill_sel_q][lane_slot[lane][3:0]].len <= uop_len(build.uop[lane]);
       end
     end
   end
@@ -234,7 +250,7 @@ module nfe_uoc_build
   always_comb begin
     first_count = '0;
     for (int i = 0; i < BLOCK_UOPS; i++) begin
-      if ((BLOCK_UOP_W'(i) < total_q) && !held_q[i].parcel[4])
+      if ((BLOCK_UOP_W'(i) < total_q) && !held_q[write_sel_q][i].parcel[4])
         first_count = first_count + BLOCK_UOP_W'(1);
     end
   end
@@ -256,7 +272,7 @@ module nfe_uoc_build
   assign window = wrec_q.start[VA_W-1:5] + WIN_W'(part_q);
   assign set = window[SET_W-1:0];
   assign bc_set_o = set;
-  assign part_first = held_q[index_q[3:0]].parcel[3:0];
+  assign part_first = held_q[write_sel_q][index_q[3:0]].parcel[3:0];
 
   always_comb begin
     chain_next   = '0;
@@ -287,7 +303,7 @@ module nfe_uoc_build
         lines_allowed = (chain_lines >= 3'(CHAIN_LINES)) ? 2'd0 : 2'(3'(CHAIN_LINES) - chain_lines);
         for (int i = 0; i < BLOCK_UOPS; i++) begin
           if ((BLOCK_UOP_W'(i) >= index_q) && (BLOCK_UOP_W'(i) < part_end) &&
-              ({1'b0, held_q[i].parcel[3:0]} < chain_next)) begin
+              ({1'b0, held_q[write_sel_q][i].parcel[3:0]} < chain_next)) begin
             skip = skip + BLOCK_UOP_W'(1);
           end
         end
@@ -319,13 +335,13 @@ module nfe_uoc_build
     line_tag.translated = wrec_q.translated;
     line_tag.level = wrec_q.level;
     line_tag.global_page = wrec_q.global_page;
-    line_tag.first = held_q[line_start[3:0]].parcel[3:0];
+    line_tag.first = held_q[write_sel_q][line_start[3:0]].parcel[3:0];
     line_tag.way_a = (part_q && wrec_q.start[5]) ? wrec_q.line_way[1] : wrec_q.line_way[0];
     for (int s = 0; s < LINE_UOPS; s++) begin
       held_t held;
       logic [NEXT_W-1:0] stop_at;
       logic [OFF_W-1:0] at;
-      held = held_q[4'(line_start+BLOCK_UOP_W'(s))];
+      held = held_q[write_sel_q][4'(line_start+BLOCK_UOP_W'(s))];
       at = held.parcel[3:0];
       stop_at = NEXT_W'(at) + NEXT_W'(held.len);
       if (BLOCK_UOP_W'(s) < line_count) begin
@@ -353,17 +369,22 @@ module nfe_uoc_build
     line_tag = tag_seal(line_tag);
   end
 
-  // victim: an unlocked way outside the chain being appended, invalid ones first
+  // victim: an unlocked way outside the chain being appended, invalid ones first, and never a
+  // line streamed since it was written or last aged; when every usable line is in use the
+  // write is declined and one line is aged, so a set that a loop overfills keeps most of it
   logic bank;
   ways_t usable;
+  ways_t replaceable;
   ways_t ready_ways;
   ways_t preferred;
   logic victim_found;
   logic [SLOT_W-1:0] victim;
+  logic [SLOT_W-1:0] oldest;
 
   assign bank = window[0];
   assign usable = ~lock_ways_i & ~(append ? chain : '0);
-  assign ready_ways = usable & ~data_busy_i[bank];
+  assign replaceable = ~bc_valid_i | ~bc_used_i | (append ? '0 : chain);
+  assign ready_ways = usable & replaceable & ~data_busy_i[bank];
   assign preferred = ready_ways & (~bc_valid_i | (append ? '0 : chain));
 
   always_comb begin
@@ -383,6 +404,16 @@ module nfe_uoc_build
     end
   end
 
+  always_comb begin
+    oldest = '0;
+    for (int i = UOC_WAYS - 1; i >= 0; i--) begin
+      logic [SLOT_W-1:0] way;
+      way = (rr_q + SLOT_W'(i) >= SLOT_W'(UOC_WAYS)) ? rr_q + SLOT_W'(i) - SLOT_W'(UOC_WAYS) :
+          rr_q + SLOT_W'(i);
+      if (usable[way]) oldest = way;
+    end
+  end
+
   // one step of the write phase
   logic part_done;
   logic nothing;
@@ -391,10 +422,14 @@ module nfe_uoc_build
 
   assign part_done = (index_q >= part_end);
   assign nothing = (line_start >= part_end) || (lines_allowed == '0);
-  assign give_up = (usable == '0);
+  assign give_up = ((usable & replaceable) == '0);
   assign write = busy_q && !part_done && !nothing && victim_found && !flush && !lines_reported(
       wrec_q
   );
+
+  assign age_o = busy_q && !part_done && !nothing && give_up && (usable != '0) && !flush;
+  assign age_set_o = set;
+  assign age_way_o = oldest;
 
   assign wr_valid_o = write;
   assign wr_set_o = set;
@@ -423,52 +458,84 @@ module nfe_uoc_build
       ~(ways_t'(1) << victim);
 
   logic next_part;
+  logic part_last;
+  logic no_second;
+  logic write_done;
+  logic complete;
 
   assign next_part = part_done || nothing || give_up;
+  assign part_last = write && ((line_start + line_count) >= part_end);
+  assign no_second = part_q || (first_count >= total_q);
+
+  // the last write of a part moves on in the same cycle, so a block of two lines takes two cycles
+  assign write_done = busy_q && (lines_reported(wrec_q) || ((next_part || part_last) && no_second));
+
+  assign complete = rec_pop && (open_q ? ok_q : start_ok) && head.buildable && !lines_reported(
+      head
+  ) && (fill_next != '0);
 
   always_ff @(posedge clk_i) begin
     if (rst_i || flush) begin
       busy_q <= 1'b0;
+      pend_q <= 1'b0;
       part_q <= 1'b0;
       fresh_q <= 1'b1;
       index_q <= '0;
       lines_left_q <= '0;
       total_q <= '0;
-    end else if (!busy_q) begin
-      if (rec_pop && (open_q ? ok_q : start_ok) && head.buildable && !lines_reported(
-              head
-          ) && (fill_next != '0)) begin
-        busy_q  <= 1'b1;
-        part_q  <= 1'b0;
-        fresh_q <= 1'b1;
-        index_q <= '0;
-        total_q <= fill_next;
-      end
-    end else if (lines_reported(wrec_q)) begin
-      busy_q <= 1'b0;
-    end else if (busy_q && next_part) begin
+      fill_sel_q <= 1'b0;
+      write_sel_q <= 1'b0;
+    end else if (!busy_q || write_done) begin
+      busy_q  <= 1'b0;
+      part_q  <= 1'b0;
       fresh_q <= 1'b1;
-      if (part_q) begin
-        busy_q <= 1'b0;
+      index_q <= '0;
+      if (complete) begin
+        busy_q <= 1'b1;
+        total_q <= fill_next;
+        write_sel_q <= fill_sel_q;
+        fill_sel_q <= !fill_sel_q;
+      end else if (pend_q && !lines_reported(prec_q)) begin
+        busy_q <= 1'b1;
+        pend_q <= 1'b0;
+        total_q <= ptotal_q;
+        write_sel_q <= fill_sel_q;
+        fill_sel_q <= !fill_sel_q;
       end else begin
+        pend_q <= 1'b0;
+      end
+    end else begin
+      if (next_part || part_last) begin
+        fresh_q <= 1'b1;
         part_q  <= 1'b1;
         index_q <= first_count;
+      end else if (write) begin
+        fresh_q <= 1'b0;
+        index_q <= line_start + line_count;
+        lines_left_q <= lines_allowed - 2'd1;
       end
-    end else if (write) begin
-      fresh_q <= 1'b0;
-      index_q <= line_start + line_count;
-      lines_left_q <= lines_allowed - 2'd1;
+      if (complete) begin
+        pend_q   <= 1'b1;
+        ptotal_q <= fill_next;
+      end else if (lines_reported(prec_q)) begin
+        pend_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!busy_q && rec_pop) wrec_q <= head;
+    if ((!busy_q || write_done) && complete) begin
+      wrec_q <= head;
+    end else if ((!busy_q || write_done) && pend_q) begin
+      wrec_q <= prec_q;
+    end
+    if (busy_q && !write_done && complete) prec_q <= head;
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       rr_q <= '0;
-    end else if (write) begin
+    end else if (write || age_o) begin
       rr_q <= (rr_q == SLOT_W'(UOC_WAYS - 1)) ? '0 : rr_q + SLOT_W'(1);
     end
   end
