@@ -101,6 +101,22 @@ test                                      testbench
 ``harness ARGS``                          top-level harness run ``obj/nfe_harness ARGS``
 ========================================= ==========================================
 
+Removed rows
+------------
+
+A row whose line is gone is removed from the table and listed here.
+
+=== ========================================================================
+id  reason
+=== ========================================================================
+7   line gone after the micro-op cache decision handshake in ``nfe_align``
+16  line gone after the micro-op cache decision handshake in ``nfe_align``
+=== ========================================================================
+
+The line numbers of the other rows follow the merged RTL. Rows 1 and 2 hold
+text that now occurs on three lines of ``nfe_align.sv`` each, and their
+lines were followed through the diff of the file rather than by a search.
+
 Running
 -------
 
