@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/draw.sh COUNT [EXCLUDED_FILE...]
+# DRAW_MATCH, a perl pattern over "FILE:TEXT", keeps only the lines that match it
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=${1:?count}
 shift
 excluded=" $* "
+match=${DRAW_MATCH:-}
 table=dv/mutants/mutants.tsv
 operators=dv/mutants/operators.txt
 seed=natchez-fe-mutants
@@ -14,13 +16,16 @@ trap 'rm -rf "$work"' EXIT
 # default test per file
 test_of() {
   case $1 in
+    rtl/bpu/nfe_succ.sv) echo tb-succ ;;
     rtl/bpu/* | rtl/common/nfe_ram_1rw.sv) echo bpu-tb ;;
     rtl/common/nfe_sklansky_add.sv) echo sklansky-tb ;;
     rtl/ftq/* | rtl/ctrl/*) echo ftq-smoke ;;
     rtl/fetch/nfe_itlb.sv) echo fetch-smoke ;;
+    rtl/fetch/nfe_pmp.sv) echo "case tb_itlb_pmp" ;;
     rtl/fetch/*) echo tb-icache ;;
     rtl/decode/nfe_align.sv | rtl/decode/nfe_predecode.sv) echo decode-smoke ;;
     rtl/decode/*) echo tb-decode ;;
+    rtl/uoc/*) echo tb-uoc ;;
     *) echo "harness --random 5000 --seed 7 --interrupts 20 --debug-halts 5" ;;
   esac
 }
@@ -31,7 +36,7 @@ if [ ! -f "$table" ]; then
 fi
 
 files=()
-for file in rtl/{bpu,ftq,ctrl,fetch,decode,common}/*.sv; do
+for file in rtl/{bpu,ftq,ctrl,fetch,decode,uoc,common}/*.sv; do
   [[ $excluded == *" $file "* ]] || files+=("$file")
 done
 
@@ -54,6 +59,7 @@ perl -e '
       chomp $line;
       next if $line =~ m{//|/\*|\$|begin\s*:|\b(assert|cover|assume)\b} || $line =~ $declaration || $line !~ /\S/;
       (my $old = $line) =~ s/^\s+//;
+      next if $match ne "" && "$file:$old" !~ /$match/;
       for my $op (@ops) {
         my ($name, $pattern, $replacement) = @$op;
         next unless $old =~ /$pattern/;
@@ -66,7 +72,7 @@ perl -e '
         last;
       }
     }
-  }' "$operators" "${files[@]}" >"$work/eligible"
+  }' "$operators" "$match" "${files[@]}" >"$work/eligible"
 
 # skip lines already in the table
 awk -F'\t' 'NR == FNR { if ($1 ~ /^[0-9]+$/) seen[$2 "\t" $3 "\t" $7] = 1; next } !(($2 "\t" $3 "\t" $5) in seen)' \

@@ -9,6 +9,7 @@ jobs=${MUTANT_JOBS:-4}
 threads=${MUTANT_THREADS:-2}
 limit=${MUTANT_TIMEOUT:-1200}
 export SPIKE=${SPIKE:-$repo/.venv/bin/spike}
+export MUTANT_THREADS=$threads
 source=$root/source
 vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$threads")
 mkdir -p "$root"
@@ -57,7 +58,9 @@ run() {
     decode-smoke) for seed in 1 2 3; do obj/decode_smoke/Vtb_nfe_decode_smoke +seed="$seed" || return 1; done ;;
     case) "obj/$1/V$1" ;;
     harness) obj/nfe_harness "$@" ;;
-    tb-*) make --no-print-directory BUILD=build "$kind" "$@" ;;
+    tb-*)
+      make --no-print-directory BUILD=build \
+        TB_VFLAGS="--timing --assert -Wno-fatal -Wno-lint -Wno-style -j $MUTANT_THREADS" "$kind" "$@" ;;
   esac
 }
 
