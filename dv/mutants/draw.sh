@@ -43,6 +43,7 @@ done
 # eligible statements with the first operator that applies
 perl -e '
   open(my $ops, "<", shift) or die;
+  my $match = shift;
   my @ops;
   while (<$ops>) {
     chomp;
