@@ -677,6 +677,7 @@ module tb_nfe_decode_smoke
     blk.fault = current.fault;
     blk.cause = current.cause;
     blk.fault_off = current.fault_off;
+    blk.fault_tval = pc_of(current.start + vaddr_t'(2 * int'(current.fault_off)));
     blk.line_set = '0;
     blk.line_way = '0;
     blk.data = current_data;
