@@ -12,8 +12,10 @@ Drawing
 
 ``dv/mutants/draw.sh COUNT [EXCLUDED_FILE...]`` appends COUNT rows to the
 table. It reads the RTL files of the units (``rtl/bpu``, ``rtl/ftq``,
-``rtl/ctrl``, ``rtl/fetch``, ``rtl/decode`` and ``rtl/common``). The package
-and interface files hold no unit logic and are not drawn. A line is eligible
+``rtl/ctrl``, ``rtl/fetch``, ``rtl/decode``, ``rtl/uoc`` and ``rtl/common``).
+The files of ``rtl/pkg`` and ``rtl/if`` hold no unit logic and are not drawn.
+When ``DRAW_MATCH`` is set, a Perl pattern, only the lines whose file name
+and text (``FILE:TEXT``) match it are eligible. A line is eligible
 when it is a statement or part of one and one of the operators below changes
 it. Comments, declarations, port lists, instance connections, loop headers,
 generate blocks, system tasks and assertions are never drawn.
@@ -64,6 +66,25 @@ because they were being rewritten at the time: ``nfe_icache.sv``,
 ``nfe_uopq.sv``, ``nfe_top.sv``, ``nfe_arb_rr.sv``, ``nfe_fifo.sv`` and
 ``nfe_skid.sv``. Later draws will add rows in these files.
 
+The second draw added rows 31 to 56 in the logic merged since, in three calls
+that each excluded every other file of the units:
+
+===== ======================================================= =============================
+rows  files                                                   lines
+===== ======================================================= =============================
+31-42 every file of ``rtl/uoc``                               all eligible
+43-50 ``nfe_tage.sv``, ``nfe_tage_hist.sv``,                  all eligible
+      ``nfe_ras_ind.sv``, ``nfe_succ.sv``, ``nfe_btb.sv``
+51-56 ``nfe_pmp.sv``, ``nfe_icache.sv``,                      ``DRAW_MATCH`` of
+      ``nfe_icache_tags.sv``, ``nfe_icache_miss.sv``          ``^rtl/fetch/nfe_pmp\.sv:|``
+                                                              ``parit|_bad|error|drop|\^``
+===== ======================================================= =============================
+
+The pattern of the last call keeps every line of ``nfe_pmp.sv`` and, in the
+I-cache files, the lines of parity checking and of the drops and error lines
+that follow from it. It also keeps the AXI error lines of ``nfe_icache_miss.sv``,
+which end in the same refetch.
+
 Table
 -----
 
@@ -97,6 +118,7 @@ test                                      testbench
 ``fetch-smoke``                           ``dv/tb/fetch_smoke``, ITLB with I-cache
 ``decode-smoke``                          ``dv/tb/decode_smoke``, seeds 1 to 3
 ``tb-ftq``, ``tb-icache``, ``tb-decode``  the make targets of the same name
+``tb-uoc``, ``tb-succ``                   the make targets of the same name
 ``case NAME``                             directed testbench ``dv/tb/directed/NAME.sv``
 ``harness ARGS``                          top-level harness run ``obj/nfe_harness ARGS``
 ========================================= ==========================================
