@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/run.sh [ID... | clean]
+# MUTANT_TEST, when set, replaces the tests of the table for every ID
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 repo=$PWD
@@ -76,7 +77,7 @@ mutate_and_test() {
     line=$(field "$id" 3)
     old=$(field "$id" 7)
     new=$(field "$id" 8)
-    tests=$(field "$id" 9)
+    tests=${MUTANT_TEST:-$(field "$id" 9)}
     if ! sed -n "${line}p" "$dir/$file" | grep -qF -- "$old"; then
       echo "line gone" >"$dir/result"
     else
