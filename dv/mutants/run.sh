@@ -102,7 +102,7 @@ mutate_and_test() {
         build "${words[@]}" >>build.log 2>&1 || { echo "build error" >result; exit; }
         code=0
         timeout "$limit" bash -c "$(declare -f run); run \"\$@\"" run "${words[@]}" >"$log" 2>&1 || code=$?
-        if grep -q 'does not build' "$log"; then echo "build error" >result; exit; fi
+        if grep -qE 'does not build|do not build' "$log"; then echo "build error" >result; exit; fi
         if [ "$code" -eq 124 ]; then echo timeout >result; exit; fi
         if [ "$code" -ne 0 ] || grep -qE '^(FAIL|%Error|%Fatal)' "$log"; then
           [ "$outcome" = survived ] && outcome="killed by ${words[*]}" || outcome="$outcome; ${words[*]}"
