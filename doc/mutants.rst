@@ -102,7 +102,7 @@ operator name from ``operators.txt``
 old      text of the line at the draw, without its indentation
 new      the same text with the fault
 test     tests that must fail, separated by semicolons
-status   ``drawn``, ``killed``, ``equivalent`` or ``waived``
+status   ``drawn``, ``killed``, ``survived``, ``equivalent`` or ``waived``
 note     reason for a waiver or an equivalence proof
 ======== ==============================================================
 
@@ -133,6 +133,8 @@ id  reason
 === ========================================================================
 7   line gone after the micro-op cache decision handshake in ``nfe_align``
 16  line gone after the micro-op cache decision handshake in ``nfe_align``
+38  does not build, because ``drop_or_term`` removed ``| bc_tag_i[way]`` and
+    left its member select ``.starts`` behind
 === ========================================================================
 
 The line numbers of the other rows follow the merged RTL. Rows 1 and 2 hold
@@ -143,7 +145,8 @@ Running
 -------
 
 ``make mutants`` runs every row, and ``make mutants MUTANT_IDS="3 7"`` runs a
-subset. Both call ``dv/mutants/run.sh``. The script first copies the
+subset. ``MUTANT_TEST`` replaces the tests of the table for every row of a run,
+which is how a survivor is tried against a stronger test. Both call ``dv/mutants/run.sh``. The script first copies the
 repository, without ``build``, ``obj`` and ``.git``, to
 ``build/mutants/source``, so that edits made during the run reach no mutant.
 Each mutant then gets its own copy of that snapshot. The script checks that
@@ -185,29 +188,49 @@ rows can be waived, each with its reason in the note column.
 Results
 -------
 
-The 30 rows of the first draw were run with ``MUTANT_JOBS=4`` and
-``MUTANT_THREADS=2`` on an 8-core machine, together with ``run.sh clean``.
-Every test passed on the unchanged copy. The run took 8 minutes 39 seconds of
-wall clock. The mutants took 9 to 133 seconds each, most of it in the build,
-and the harness rows were the slowest.
+Every row of the table, together with ``run.sh clean``, was run once with
+``MUTANT_JOBS=3`` and ``MUTANT_THREADS=2`` on an 8-core machine that other
+builds shared (load average 11 to 20). The run took 44 minutes 28 seconds of
+wall clock, of which the clean copy took 22 minutes 34 seconds in one of the
+three slots. On the clean copy every test passed except ``decode-smoke``,
+whose bench did not yet drive the trap value that the fetch block now
+carries. The bench was fixed, and its three seeds pass on the unchanged
+design. Rows 15, 19, 26, 27 and 29 started after the fix and ran with it,
+and rows 1, 2 and 11 were run again with it. All eight are killed by an
+assertion or a compare of the bench.
 
-======= ======= ====== ======== =======
-unit    control data   killed   waived
-======= ======= ====== ======== =======
-bpu     3       3      5        1
-ctrl    4       2      5        1
-decode  5       10     15       0
-fetch   2       0      2        0
-ftq     1       0      1        0
-total   15      15     28       2
-======= ======= ====== ======== =======
+======= ======= ====== ======== ======== =======
+unit    control data   killed   survived waived
+======= ======= ====== ======== ======== =======
+bpu     7       7      11       2        1
+ctrl    4       2      5        0        1
+decode  4       9      13       0        0
+fetch   5       3      8        0        0
+ftq     1       0      1        0        0
+uoc     6       5      10       1        0
+total   27      26     48       3        2
+======= ======= ====== ======== ======== =======
 
-No row was removed, no mutant was equivalent, and no mutant failed to build
-or ran into the time limit.
+No row ran into the time limit, and row 38 did not build. Three survivors
+are open (rows 33, 48 and 49), so ``make mutants`` fails.
 
-Four rows survived the test first named for them and are killed by the test
-below. Rows 8, 13 and 20 needed a new directed testbench, and row 10 is killed
-by an existing harness run.
+============ ===== ================================
+test kind    rows  seconds per row, build and run
+============ ===== ================================
+harness      5     258 to 533
+tb-uoc       11    167 to 246
+tb-icache    4     81 to 195
+decode-smoke 8     52 to 204
+tb-decode    5     50 to 86
+bpu-tb       5     50 to 72
+ftq-smoke    6     18 to 52
+tb-succ      3     20 to 50
+case         5     10 to 42
+fetch-smoke  1     29
+============ ===== ================================
+
+These rows survived the test first named for them and are killed by the test
+below.
 
 === ================================================ ========================================
 id  fault                                            test that kills it
@@ -221,7 +244,31 @@ id  fault                                            test that kills it
 20  a full micro-BTB always replaces entry 0         ``tb_ubtb_victim.sv``, which checks that
                                                      the entry used last survives a
                                                      replacement
+39  the round-robin way of a build write stays at    the harness on ``sw/uoc_half.elf`` with
+    way 0, which ``tb-uoc`` passes                   ``--expect-hit-rate 95`` (86.0 percent)
 === ================================================ ========================================
+
+Row 43 is killed by ``bpu-tb``. The harness on ``sw/indirect.elf`` (seed 1,
+``--resolve 8:40 --ready 70``) kills it as well, at the first prediction that
+the model's indirect table makes and the RTL does not.
+
+The open survivors are listed below with what is known of each.
+
+=== ===========================================================================
+id  state
+=== ===========================================================================
+33  ``fill_q`` is read only while ``open_q`` is set, and the one branch that
+    sets ``open_q`` writes ``fill_q`` as well, so its reset value is never
+    seen and the mutant is believed equivalent. An ``eqy`` run over a flat
+    wrapper of ``nfe_uoc_build`` did not get past partitioning within ten
+    minutes, so no proof exists yet.
+48  the folded-history mask of ``nfe_tage_hist`` is one bit wider, which
+    ``bpu-tb`` passes. The harness with ``--random 5000 --seed 7`` was started
+    against it.
+49  every BTB bank that the next lookup set selects is read also in a cycle
+    without a lookup, which ``bpu-tb`` passes. The harness with
+    ``--random 5000 --seed 7`` was started against it.
+=== ===========================================================================
 
 Both waived faults change the design only on states that cannot be reached.
 No ``eqy`` proof was run for them, because each mutant differs from the design
@@ -241,9 +288,22 @@ id  reason for the waiver
     because set and tag hold start bits 30 to 1.
 === ===========================================================================
 
-The rows of ``nfe_bpu``, ``nfe_ubtb`` and ``nfe_ras_ind`` are checked by the
-harness or by directed testbenches rather than by ``bpu-tb``. That testbench
-fails on the unchanged design since the BTB way of a new entry comes from the
-block address (``btb_victim``), so it cannot kill a mutant. The ``tb-ftq``
-target also failed on the unchanged design when the first draw was run, so
-the FTQ row uses ``ftq-smoke``.
+The rows of ``nfe_bpu`` and ``nfe_ubtb`` from the first draw are checked by the
+harness or by directed testbenches. ``bpu-tb`` failed on the unchanged design
+when they were drawn, and it passes now. The ``tb-ftq`` target also failed on
+the unchanged design at the first draw, so the FTQ row uses ``ftq-smoke``.
+Rows in ``rtl/uoc`` were drawn while that unit was still being changed, so
+their line numbers can move again.
+
+CI time
+-------
+
+The mutant step of ``.ci/run`` runs every row with the defaults
+(``MUTANT_JOBS=4``). The rows alone took 6,551 seconds of slot time in the run
+above, which is about 27 minutes at four slots on a shared machine, so the step does not fit in a
+30-minute CI beside the other steps. The harness rows cost the most, since
+each builds the whole harness, and the ``tb-uoc`` rows come next, since each
+builds two cache sizes. Neither of the following has been tried yet: giving
+a harness row a unit bench that kills it equally (``bpu-tb`` now passes on
+the unchanged design), and running ``tb-uoc`` rows at one cache size when
+that size alone kills them.
