@@ -126,7 +126,8 @@ test                                      testbench
 Removed rows
 ------------
 
-A row whose line is gone is removed from the table and listed here.
+A row whose line is gone or whose mutant does not build is removed from the
+table and listed here.
 
 === ========================================================================
 id  reason
