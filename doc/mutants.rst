@@ -203,17 +203,17 @@ assertion or a compare of the bench.
 ======= ======= ====== ======== ======== =======
 unit    control data   killed   survived waived
 ======= ======= ====== ======== ======== =======
-bpu     7       7      11       2        1
+bpu     7       7      12       1        1
 ctrl    4       2      5        0        1
 decode  4       9      13       0        0
 fetch   5       3      8        0        0
 ftq     1       0      1        0        0
 uoc     6       5      10       1        0
-total   27      26     48       3        2
+total   27      26     49       2        2
 ======= ======= ====== ======== ======== =======
 
-No row ran into the time limit, and row 38 did not build. Three survivors
-are open (rows 33, 48 and 49), so ``make mutants`` fails.
+No row ran into the time limit, and row 38 did not build. Two survivors are
+open (rows 33 and 49), so ``make mutants`` fails.
 
 ============ ===== ================================
 test kind    rows  seconds per row, build and run
@@ -247,6 +247,9 @@ id  fault                                            test that kills it
                                                      replacement
 39  the round-robin way of a build write stays at    the harness on ``sw/uoc_half.elf`` with
     way 0, which ``tb-uoc`` passes                   ``--expect-hit-rate 95`` (86.0 percent)
+48  the folded-history mask of ``nfe_tage_hist`` is  the harness with ``--random 5000``, where
+    one bit wider, which ``bpu-tb`` passes           the history checker sees folds that no
+                                                     longer match the history buffer
 === ================================================ ========================================
 
 Row 43 is killed by ``bpu-tb``. The harness on ``sw/indirect.elf`` (seed 1,
@@ -263,12 +266,9 @@ id  state
     seen and the mutant is believed equivalent. An ``eqy`` run over a flat
     wrapper of ``nfe_uoc_build`` did not get past partitioning within ten
     minutes, so no proof exists yet.
-48  the folded-history mask of ``nfe_tage_hist`` is one bit wider, which
-    ``bpu-tb`` passes. The harness with ``--random 5000 --seed 7`` was started
-    against it.
 49  every BTB bank that the next lookup set selects is read also in a cycle
-    without a lookup, which ``bpu-tb`` passes. The harness with
-    ``--random 5000 --seed 7`` was started against it.
+    without a lookup. ``bpu-tb`` and the harness with ``--random 5000 --seed
+    7 --interrupts 20 --debug-halts 5`` pass with it.
 === ===========================================================================
 
 Both waived faults change the design only on states that cannot be reached.
