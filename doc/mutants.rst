@@ -266,9 +266,13 @@ id  state
     seen and the mutant is believed equivalent. An ``eqy`` run over a flat
     wrapper of ``nfe_uoc_build`` did not get past partitioning within ten
     minutes, so no proof exists yet.
-49  every BTB bank that the next lookup set selects is read also in a cycle
-    without a lookup. ``bpu-tb`` and the harness with ``--random 5000 --seed
-    7 --interrupts 20 --debug-halts 5`` pass with it.
+49  every BTB bank is read in a lookup cycle, and the bank of the lookup set
+    also in a cycle without one. ``bpu-tb`` and the harness with ``--random
+    5000 --seed 7 --interrupts 20 --debug-halts 5`` pass with it. It is
+    believed equivalent at the ports of ``nfe_bpu``, because s1 reads only
+    the bank of the previous lookup, ``s0_wr`` implies ``s0_lookup`` (a bank
+    conflict stalls s0), and a write still takes its macro. No ``eqy`` proof
+    was run, since it would need that invariant of ``nfe_bpu``.
 === ===========================================================================
 
 Both waived faults change the design only on states that cannot be reached.
