@@ -267,8 +267,10 @@ id  state
     wrapper of ``nfe_uoc_build`` did not get past partitioning within ten
     minutes, so no proof exists yet.
 49  every BTB bank is read in a lookup cycle, and the bank of the lookup set
-    also in a cycle without one. ``bpu-tb`` and the harness with ``--random
-    5000 --seed 7 --interrupts 20 --debug-halts 5`` pass with it. It is
+    also in a cycle without one. ``bpu-tb`` and the harness runs with ``--random
+    5000 --seed 7 --interrupts 20 --debug-halts 5``, with
+    ``tight_loop_stall.elf --seed 14 --ready 20`` and with ``--random 20000
+    --seed 6 --ready 60 --resolve 2:12`` pass with it. It is
     believed equivalent at the ports of ``nfe_bpu``, because s1 reads only
     the bank of the previous lookup, ``s0_wr`` implies ``s0_lookup`` (a bank
     conflict stalls s0), and a write still takes its macro. No ``eqy`` proof
