@@ -12,8 +12,10 @@ Drawing
 
 ``dv/mutants/draw.sh COUNT [EXCLUDED_FILE...]`` appends COUNT rows to the
 table. It reads the RTL files of the units (``rtl/bpu``, ``rtl/ftq``,
-``rtl/ctrl``, ``rtl/fetch``, ``rtl/decode`` and ``rtl/common``). The package
-and interface files hold no unit logic and are not drawn. A line is eligible
+``rtl/ctrl``, ``rtl/fetch``, ``rtl/decode``, ``rtl/uoc`` and ``rtl/common``).
+The files of ``rtl/pkg`` and ``rtl/if`` hold no unit logic and are not drawn.
+When ``DRAW_MATCH`` is set, a Perl pattern, only the lines whose file name
+and text (``FILE:TEXT``) match it are eligible. A line is eligible
 when it is a statement or part of one and one of the operators below changes
 it. Comments, declarations, port lists, instance connections, loop headers,
 generate blocks, system tasks and assertions are never drawn.
@@ -64,6 +66,25 @@ because they were being rewritten at the time: ``nfe_icache.sv``,
 ``nfe_uopq.sv``, ``nfe_top.sv``, ``nfe_arb_rr.sv``, ``nfe_fifo.sv`` and
 ``nfe_skid.sv``. Later draws will add rows in these files.
 
+The second draw added rows 31 to 56 in the logic merged since, in three calls
+that each excluded every other file of the units:
+
+===== ======================================================= =============================
+rows  files                                                   lines
+===== ======================================================= =============================
+31-42 every file of ``rtl/uoc``                               all eligible
+43-50 ``nfe_tage.sv``, ``nfe_tage_hist.sv``,                  all eligible
+      ``nfe_ras_ind.sv``, ``nfe_succ.sv``, ``nfe_btb.sv``
+51-56 ``nfe_pmp.sv``, ``nfe_icache.sv``,                      ``DRAW_MATCH`` of
+      ``nfe_icache_tags.sv``, ``nfe_icache_miss.sv``          ``^rtl/fetch/nfe_pmp\.sv:|``
+                                                              ``parit|_bad|error|drop|\^``
+===== ======================================================= =============================
+
+The pattern of the last call keeps every line of ``nfe_pmp.sv`` and, in the
+I-cache files, the lines of parity checking and of the drops and error lines
+that follow from it. It also keeps the AXI error lines of ``nfe_icache_miss.sv``,
+which end in the same refetch.
+
 Table
 -----
 
@@ -81,7 +102,7 @@ operator name from ``operators.txt``
 old      text of the line at the draw, without its indentation
 new      the same text with the fault
 test     tests that must fail, separated by semicolons
-status   ``drawn``, ``killed``, ``equivalent`` or ``waived``
+status   ``drawn``, ``killed``, ``survived``, ``equivalent`` or ``waived``
 note     reason for a waiver or an equivalence proof
 ======== ==============================================================
 
@@ -97,15 +118,36 @@ test                                      testbench
 ``fetch-smoke``                           ``dv/tb/fetch_smoke``, ITLB with I-cache
 ``decode-smoke``                          ``dv/tb/decode_smoke``, seeds 1 to 3
 ``tb-ftq``, ``tb-icache``, ``tb-decode``  the make targets of the same name
+``tb-uoc``, ``tb-succ``                   the make targets of the same name
 ``case NAME``                             directed testbench ``dv/tb/directed/NAME.sv``
 ``harness ARGS``                          top-level harness run ``obj/nfe_harness ARGS``
 ========================================= ==========================================
+
+Removed rows
+------------
+
+A row whose line is gone or whose mutant does not build is removed from the
+table and listed here.
+
+=== ========================================================================
+id  reason
+=== ========================================================================
+7   line gone after the micro-op cache decision handshake in ``nfe_align``
+16  line gone after the micro-op cache decision handshake in ``nfe_align``
+38  does not build, because ``drop_or_term`` removed ``| bc_tag_i[way]`` and
+    left its member select ``.starts`` behind
+=== ========================================================================
+
+The line numbers of the other rows follow the merged RTL. Rows 1 and 2 hold
+text that now occurs on three lines of ``nfe_align.sv`` each, and their
+lines were followed through the diff of the file rather than by a search.
 
 Running
 -------
 
 ``make mutants`` runs every row, and ``make mutants MUTANT_IDS="3 7"`` runs a
-subset. Both call ``dv/mutants/run.sh``. The script first copies the
+subset. ``MUTANT_TEST`` replaces the tests of the table for every row of a run,
+which is how a survivor is tried against a stronger test. Both call ``dv/mutants/run.sh``. The script first copies the
 repository, without ``build``, ``obj`` and ``.git``, to
 ``build/mutants/source``, so that edits made during the run reach no mutant.
 Each mutant then gets its own copy of that snapshot. The script checks that
@@ -147,29 +189,49 @@ rows can be waived, each with its reason in the note column.
 Results
 -------
 
-The 30 rows of the first draw were run with ``MUTANT_JOBS=4`` and
-``MUTANT_THREADS=2`` on an 8-core machine, together with ``run.sh clean``.
-Every test passed on the unchanged copy. The run took 8 minutes 39 seconds of
-wall clock. The mutants took 9 to 133 seconds each, most of it in the build,
-and the harness rows were the slowest.
+Every row of the table, together with ``run.sh clean``, was run once with
+``MUTANT_JOBS=3`` and ``MUTANT_THREADS=2`` on an 8-core machine that other
+builds shared (load average 11 to 20). The run took 44 minutes 28 seconds of
+wall clock, of which the clean copy took 22 minutes 34 seconds in one of the
+three slots. On the clean copy every test passed except ``decode-smoke``,
+whose bench did not yet drive the trap value that the fetch block now
+carries. The bench was fixed, and its three seeds pass on the unchanged
+design. Rows 15, 19, 26, 27 and 29 started after the fix and ran with it,
+and rows 1, 2 and 11 were run again with it. All eight are killed by an
+assertion or a compare of the bench.
 
-======= ======= ====== ======== =======
-unit    control data   killed   waived
-======= ======= ====== ======== =======
-bpu     3       3      5        1
-ctrl    4       2      5        1
-decode  5       10     15       0
-fetch   2       0      2        0
-ftq     1       0      1        0
-total   15      15     28       2
-======= ======= ====== ======== =======
+======= ======= ====== ======== ======== =======
+unit    control data   killed   survived waived
+======= ======= ====== ======== ======== =======
+bpu     7       7      12       1        1
+ctrl    4       2      5        0        1
+decode  4       9      13       0        0
+fetch   5       3      8        0        0
+ftq     1       0      1        0        0
+uoc     6       5      10       1        0
+total   27      26     49       2        2
+======= ======= ====== ======== ======== =======
 
-No row was removed, no mutant was equivalent, and no mutant failed to build
-or ran into the time limit.
+No row ran into the time limit, and row 38 did not build. Two survivors are
+open (rows 33 and 49), so ``make mutants`` fails.
 
-Four rows survived the test first named for them and are killed by the test
-below. Rows 8, 13 and 20 needed a new directed testbench, and row 10 is killed
-by an existing harness run.
+============ ===== ================================
+test kind    rows  seconds per row, build and run
+============ ===== ================================
+harness      5     258 to 533
+tb-uoc       11    167 to 246
+tb-icache    4     81 to 195
+decode-smoke 8     52 to 204
+tb-decode    5     50 to 86
+bpu-tb       5     50 to 72
+ftq-smoke    6     18 to 52
+tb-succ      3     20 to 50
+case         5     10 to 42
+fetch-smoke  1     29
+============ ===== ================================
+
+These rows survived the test first named for them and are killed by the test
+below.
 
 === ================================================ ========================================
 id  fault                                            test that kills it
@@ -183,7 +245,37 @@ id  fault                                            test that kills it
 20  a full micro-BTB always replaces entry 0         ``tb_ubtb_victim.sv``, which checks that
                                                      the entry used last survives a
                                                      replacement
+39  the round-robin way of a build write stays at    the harness on ``sw/uoc_half.elf`` with
+    way 0, which ``tb-uoc`` passes                   ``--expect-hit-rate 95`` (86.0 percent)
+48  the folded-history mask of ``nfe_tage_hist`` is  the harness with ``--random 5000``, where
+    one bit wider, which ``bpu-tb`` passes           the history checker sees folds that no
+                                                     longer match the history buffer
 === ================================================ ========================================
+
+Row 43 is killed by ``bpu-tb``. The harness on ``sw/indirect.elf`` (seed 1,
+``--resolve 8:40 --ready 70``) kills it as well, at the first prediction that
+the model's indirect table makes and the RTL does not.
+
+The open survivors are listed below with what is known of each.
+
+=== ===========================================================================
+id  state
+=== ===========================================================================
+33  ``fill_q`` is read only while ``open_q`` is set, and the one branch that
+    sets ``open_q`` writes ``fill_q`` as well, so its reset value is never
+    seen and the mutant is believed equivalent. An ``eqy`` run over a flat
+    wrapper of ``nfe_uoc_build`` did not get past partitioning within ten
+    minutes, so no proof exists yet.
+49  every BTB bank is read in a lookup cycle, and the bank of the lookup set
+    also in a cycle without one. ``bpu-tb`` and the harness runs with ``--random
+    5000 --seed 7 --interrupts 20 --debug-halts 5``, with
+    ``tight_loop_stall.elf --seed 14 --ready 20`` and with ``--random 20000
+    --seed 6 --ready 60 --resolve 2:12`` pass with it. It is
+    believed equivalent at the ports of ``nfe_bpu``, because s1 reads only
+    the bank of the previous lookup, ``s0_wr`` implies ``s0_lookup`` (a bank
+    conflict stalls s0), and a write still takes its macro. No ``eqy`` proof
+    was run, since it would need that invariant of ``nfe_bpu``.
+=== ===========================================================================
 
 Both waived faults change the design only on states that cannot be reached.
 No ``eqy`` proof was run for them, because each mutant differs from the design
@@ -203,9 +295,22 @@ id  reason for the waiver
     because set and tag hold start bits 30 to 1.
 === ===========================================================================
 
-The rows of ``nfe_bpu``, ``nfe_ubtb`` and ``nfe_ras_ind`` are checked by the
-harness or by directed testbenches rather than by ``bpu-tb``. That testbench
-fails on the unchanged design since the BTB way of a new entry comes from the
-block address (``btb_victim``), so it cannot kill a mutant. The ``tb-ftq``
-target also failed on the unchanged design when the first draw was run, so
-the FTQ row uses ``ftq-smoke``.
+The rows of ``nfe_bpu`` and ``nfe_ubtb`` from the first draw are checked by the
+harness or by directed testbenches. ``bpu-tb`` failed on the unchanged design
+when they were drawn, and it passes now. The ``tb-ftq`` target also failed on
+the unchanged design at the first draw, so the FTQ row uses ``ftq-smoke``.
+Rows in ``rtl/uoc`` were drawn while that unit was still being changed, so
+their line numbers can move again.
+
+CI time
+-------
+
+The mutant step of ``.ci/run`` runs every row with the defaults
+(``MUTANT_JOBS=4``). The rows alone took 6,551 seconds of slot time in the run
+above, which is about 27 minutes at four slots on a shared machine, so the step does not fit in a
+30-minute CI beside the other steps. The harness rows cost the most, since
+each builds the whole harness, and the ``tb-uoc`` rows come next, since each
+builds two cache sizes. Neither of the following has been tried yet: giving
+a harness row a unit bench that kills it equally (``bpu-tb`` now passes on
+the unchanged design), and running ``tb-uoc`` rows at one cache size when
+that size alone kills them.

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/run.sh [ID... | clean]
+# MUTANT_TEST, when set, replaces the tests of the table for every ID
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 repo=$PWD
@@ -9,6 +10,7 @@ jobs=${MUTANT_JOBS:-4}
 threads=${MUTANT_THREADS:-2}
 limit=${MUTANT_TIMEOUT:-1200}
 export SPIKE=${SPIKE:-$repo/.venv/bin/spike}
+export MUTANT_THREADS=$threads
 source=$root/source
 vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$threads")
 mkdir -p "$root"
@@ -57,7 +59,9 @@ run() {
     decode-smoke) for seed in 1 2 3; do obj/decode_smoke/Vtb_nfe_decode_smoke +seed="$seed" || return 1; done ;;
     case) "obj/$1/V$1" ;;
     harness) obj/nfe_harness "$@" ;;
-    tb-*) make --no-print-directory BUILD=build "$kind" "$@" ;;
+    tb-*)
+      make --no-print-directory BUILD=build \
+        TB_VFLAGS="--timing --assert -Wno-fatal -Wno-lint -Wno-style -j $MUTANT_THREADS" "$kind" "$@" ;;
   esac
 }
 
@@ -73,7 +77,7 @@ mutate_and_test() {
     line=$(field "$id" 3)
     old=$(field "$id" 7)
     new=$(field "$id" 8)
-    tests=$(field "$id" 9)
+    tests=${MUTANT_TEST:-$(field "$id" 9)}
     if ! sed -n "${line}p" "$dir/$file" | grep -qF -- "$old"; then
       echo "line gone" >"$dir/result"
     else
