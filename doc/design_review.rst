@@ -3,10 +3,11 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. A second review later worked further cases through
-the plan. Each finding is listed with its failing case, its severity, the fix
-taken into the plan, and the test or run that covers it. Top-level runs are the
-lines of ``dv/tests/cases/top_runs.txt`` and are run by ``make test``. A row
-whose part is not built says so, and its test is planned rather than run.
+the plan, and two later reviews covered the successor table, the micro-op
+cache rules and the fetch-side handshake. Each finding is listed with its
+failing case, its severity, the fix taken into the plan, and the test or run
+that covers it. Top-level runs are the lines of ``dv/tests/cases/top_runs.txt``
+and are run by ``make test``.
 
 First review
 ------------

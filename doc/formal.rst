@@ -251,9 +251,9 @@ are counted from the reset cycle, which is cycle 0.
 Not proved
 ----------
 
-- Micro-op cache inclusion is not proved, because ``nfe_uoc`` is not built.
-  Its protocol is model-checked in Murphi, as described in the chapter
-  Micro-op cache inclusion.
+- Micro-op cache inclusion is proved for 8 cycles after reset only, without
+  the data macros and the stream stage. Its protocol is also model-checked in
+  Murphi, as described in the chapter Micro-op cache inclusion.
 - FTQ entry contents and read ports (start, prediction, metadata, snapshot and
   the s1 bypass) are left to simulation. Only the pointers are proved.
 - The FTQ is proved at depths 16 and 20, not at the build size of 48 or at 64.

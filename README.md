@@ -96,7 +96,25 @@ the run column names another target. Targets are the customer's. Sustained
 delivery is taken over the last 20,000-cycle window with `uop_ready_i` always
 high and no mispredict.
 
-RESULTS_TABLE
+| figure | target | measured | run |
+| --- | --- | --- | --- |
+| sustained micro-ops per cycle, 8-instruction blocks, always ready | 5.4 | 5.99 | `--elf sw/bb8.elf --seed 1 --ready 100 --expect-delivery 5.4` |
+| sustained micro-ops per cycle, taken branch every 4 instructions | 3.7 | 3.99 | `--elf sw/bb4.elf --seed 1 --ready 100 --expect-delivery 3.7` |
+| sustained micro-ops per cycle, 128 taken blocks of 4 and of 8 instructions | 3.7, 5.4 | 3.99, 5.39 | `--elf sw/bb4_128.elf --seed 1 --ready 100 --upc-target 3.7`, `sw/bb8_128.elf` likewise |
+| sustained micro-ops per cycle, 200 and 576 taken blocks of 4 instructions | 3.7 | 3.96, 3.55 | `sw/bb4_200.elf`, `sw/bb4_576.elf` with `--seed 1 --ready 100` |
+| micro-ops per cycle, 128 blocks of 4 with one mispredicted branch per iteration | result only | 2.90 | `--elf sw/bb4_128_mispredict.elf --seed 1 --ready 100 --expect-hit-latency 5` |
+| prediction bubbles per taken block predicted by the micro-BTB | 0 | 0 (max 0) on every run | all runs, e.g. `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
+| prediction bubbles per taken block predicted by the main BTB only, direction from TAGE or not | at most 1 | 1.0 (max 1) on every run | same |
+| successor-table hits | result only | 15,206 (bb4_128), 18,474 (bb4_576), 6,617 (succ_chain) | the kernel lines above and `--elf obj/cases/succ_chain.elf --seed 1 --ready 100` |
+| redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 699 of calltree); worst 9 in `--random 20000 --seed 5` | bb4_128_mispredict line above, calltree |
+| redirect to first micro-op, I-cache and decoder, line present | 8 cycles | 7 (calltree min and most often) | calltree |
+| micro-op cache hit rate, footprint half the capacity | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass); 93.41% and 93.52% with random entry offsets and 8- and 4-instruction blocks | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf` |
+| branch MPKI, calltree | result only | 22.4 (39.7 with the bimodal base alone) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
+| branch MPKI, switch dispatch and function-table calls | result only | 43.2, mostly indirect calls of which half are random | `--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70` |
+| micro-ops per cycle, calltree | result only | 0.97 | calltree |
+| lookups replayed by a training write | result only | 3 of 149 writes (uoc_half), 303 of 2,119 (calltree) | same lines |
+| line and branch coverage of the RTL | 90% | COVERAGE_FIGURE | `make coverage` |
+| synthesis at the slow corner, 2.5 ns | no negative slack | SYNTH_FIGURE | `make synth` |
 
 Prediction bubbles are counted by the harness from the observation points:
 the cycles without an s0 write between a taken block's s0 write and the s0
@@ -109,7 +127,17 @@ Each line is a missing feature, a missed target, a failing test or a known
 weakness, with its reason. Failing tests stay in the suites and are listed in
 `dv/tests/known_failing.txt`, so that they do not fail CI.
 
-KNOWN_TABLE
+| issue | reason |
+| --- | --- |
+| micro-op cache hit rate 93.41% and 93.52% on the half-capacity kernels with random entry offsets (target 95%) | sets that the loop overfills, and a footprint of 4-instruction blocks that needs more lines than the cache has while a line holds micro-ops of one window only; listed as failing runs |
+| sustained delivery of 3.55 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 5.39 on 128 blocks of 8 with gaps (targets 3.7 and 5.4) | the micro-op cache holds 63% and 71% of those loops, for the same line-packing reason |
+| redirect latency on a micro-op cache hit reaches 7 to 9 cycles in some random runs (target 5) | not analysed; every redirect of the delivery and calltree runs takes 5 |
+| synthesis misses 400 MHz at the slow corner | SYNTH_REASON |
+| layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
+| two mutants survive as believed-equivalent without a completed proof | MUTANT_REASON |
+| the whole CI run CI_TIME | CI_REASON |
+| no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
+| `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
 
 Weaknesses found by the unit designers, the verifiers, the reviews and the
 runs, none of which fails a test:
