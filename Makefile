@@ -14,7 +14,7 @@ SW_CFLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -nostdlib -nostartfiles -
 SW_ELFS := sw/calltree.elf sw/smc.elf sw/bb8.elf sw/bb4.elf sw/uoc_half.elf sw/indirect.elf sw/bb4_128.elf \
   sw/bb8_128.elf sw/bb4_200.elf sw/bb4_576.elf sw/bb4_128_mispredict.elf
 
-.PHONY: all sw lint test elab sweep model spike clean synth pnr formal mutants coverage
+.PHONY: all sw lint test soak elab sweep model spike clean synth pnr formal mutants coverage
 
 all: $(OBJ)/nfe_harness sw
 
@@ -58,6 +58,10 @@ elab:
 
 test: all $(SPIKE)
 	dv/run_tests.sh $(OBJ) $(BUILD)
+
+# longer random and directed runs, outside CI
+soak: all $(SPIKE)
+	dv/run_tests.sh $(OBJ) $(BUILD)_soak soak
 
 # sweep P=NAME V="values": build every value in parallel, then run the sweep tests at each
 sweep: $(SPIKE) sw harness-cases

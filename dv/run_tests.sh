@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: dv/run_tests.sh OBJ BUILD [all|top]
+# usage: dv/run_tests.sh OBJ BUILD [all|top|soak]
 set -u
 obj=${1:-obj}
 build=${2:-build}
@@ -16,7 +16,9 @@ mkdir -p "$runs"
     for unit in tb-ftq tb-icache tb-decode tb-uoc tb-prim tb-bpu tb-sklansky tb-directed tb-succ pred-model-tests; do
       printf '%s\tmake --no-print-directory -s %s BUILD=%s\n' "$unit" "$unit" "$build"
     done
-    lists="dv/tests/cases/top_runs.txt dv/tests/cases/soak_runs.txt"
+    lists=dv/tests/cases/top_runs.txt
+  elif [ "$scope" = soak ]; then
+    lists=dv/tests/cases/soak_runs.txt
   else
     lists=dv/tests/cases/sweep_runs.txt
   fi

@@ -65,14 +65,16 @@ Software sees the stall event numbers and fault causes in `include/nfe_regs.h`.
 
 The test command used by CI is `bash .ci/run`. It installs the Debian packages
 it needs and Spike into `.venv`, then runs lint, elab, the proofs, the unit and
-top-level tests, the parameter sweeps, coverage and the mutant table.
+top-level tests, the parameter sweeps, coverage and the mutant table. The
+soak runs, synthesis, layout and the Murphi models run outside CI.
 
 | command | what it does |
 | --- | --- |
 | `make` | builds `obj/nfe_harness` and the programs in `sw/` |
 | `make lint` | Verilator `-Wall` and slang on the default build and every sweep end |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | unit testbenches, the prediction model's tests and the top-level runs of `dv/tests/cases/top_runs.txt` and `soak_runs.txt` |
+| `make test` | unit testbenches, the prediction model's tests and the top-level runs of `dv/tests/cases/top_runs.txt` |
+| `make soak` | the longer runs of `dv/tests/cases/soak_runs.txt` (outside CI) |
 | `make sweep P=UOC_SETS V="16 64"` | builds and runs the sweep tests of `dv/tests/cases/sweep_runs.txt` at each value |
 | `make formal` | SymbiYosys proofs of FTQ ordering and progress, training latency, queue integrity and micro-op cache inclusion |
 | `make coverage` | line and branch coverage of the RTL from the runs of `dv/tests/cases/coverage_runs.txt` and two unit benches, fails below 90% |
