@@ -136,9 +136,15 @@ id  reason
 16  line gone after the micro-op cache decision handshake in ``nfe_align``
 38  does not build, because ``drop_or_term`` removed ``| bc_tag_i[way]`` and
     left its member select ``.starts`` behind
+41  line gone after the micro-op data read in the lookup cycle, which
+    derives the second window's bank from the first in ``nfe_uoc_decide``
 === ========================================================================
 
-The line numbers of the other rows follow the merged RTL. Rows 1 and 2 hold
+The line numbers of the other rows follow the merged RTL. Rows 32, 33, 39 and
+40 moved in ``nfe_uoc_build.sv`` when the build stage learned to write one
+block while collecting the next and to decline writes into an overfilled set.
+Their lines were followed through each change of the file, and the text of each
+is unchanged. Rows 1 and 2 hold
 text that now occurs on three lines of ``nfe_align.sv`` each, and their
 lines were followed through the diff of the file rather than by a search.
 
