@@ -283,6 +283,59 @@ id  state
     was run, since it would need that invariant of ``nfe_bpu``.
 === ===========================================================================
 
+The rows that moved with the build stage changes (32, 33, 39 and 40) were run
+again with ``MUTANT_JOBS=3 MUTANT_THREADS=2 dv/mutants/run.sh 32 33 39 40``.
+
+=== ================================ ======= =========================================
+id  test                             seconds result
+=== ================================ ======= =========================================
+32  ``tb-uoc``                       190     killed
+33  ``tb-uoc``                       197     survived, as before
+39  harness on ``sw/uoc_half.elf``   201     survived, hit rate 95.75 percent
+40  ``tb-uoc``                       166     killed
+=== ================================ ======= =========================================
+
+Row 39 is no longer killed. The victim choice now prefers an invalid way, a
+chain line and a line not streamed since it was written, and falls back to
+the round-robin order only among the rest, so a round-robin pointer stuck at
+way 0 keeps the hit rate of ``sw/uoc_half.elf`` above 95 percent. ``tb-uoc``
+(``MUTANT_TEST=tb-uoc``, 178 seconds) does not kill it either. The row is
+marked ``survived`` and needs a new test that checks the way of each write
+against the round-robin order.
+
+Equivalence proofs
+------------------
+
+A survivor that is believed equivalent is checked by a miter under
+``dv/mutants/equiv``. ``dv/mutants/equiv/prove.sh ID...`` (or ``make
+mutants-equiv MUTANT_IDS=ID``) applies the row of the table to a copy of its
+file under ``build/equiv``, renames the module to ``<module>_mutant`` and runs
+SymbiYosys on ``equiv/<ID>.sby``. The formal top instantiates the original and
+the mutated module on the same inputs and asserts that every output is equal
+in every cycle. Both copies start from one arbitrary state, and the first
+cycle is held in reset. Only an unbounded result (k-induction or PDR) counts
+as a proof.
+
+The miter of row 33 (``nfe_uoc_build_equiv_top.sv``, SETS of 64) adds two
+assertions on the paired state, so that the induction closes: every register
+of the two copies other than ``fill_q`` is equal, and ``fill_q`` is equal
+while ``open_q`` is set. The interface signals are driven from ports of the
+formal top, because interface signals that are left undriven become separate
+free inputs of each copy.
+
+=== ====================================================================
+id  result
+=== ====================================================================
+33  RESULT33
+49  No proof was attempted. A miter of two ``nfe_btb`` copies is not
+    equivalent at the ports of ``nfe_btb``, because the mutant changes the
+    read data of banks that s1 does not select. A proof at the ports of
+    ``nfe_bpu`` needs both copies of the BTB, TAGE and indirect arrays and
+    an induction invariant that equates their contents, which the assertion
+    forms that ``read_slang`` accepts cannot state for a memory. The row
+    stays ``survived``.
+=== ====================================================================
+
 Both waived faults change the design only on states that cannot be reached.
 No ``eqy`` proof was run for them, because each mutant differs from the design
 for input values that only the contents of the BTB rule out, and a proof would
