@@ -5,9 +5,11 @@ cd "$(dirname "$0")/../../.."
 repo=$PWD
 table=dv/mutants/mutants.tsv
 mkdir -p build/equiv
+status=0
 ids=("$@")
-[ ${#ids[@]} -gt 0 ] || ids=(33 49)
+[ ${#ids[@]} -gt 0 ] || mapfile -t ids < <(basename -s .sby dv/mutants/equiv/*.sby)
 for id in "${ids[@]}"; do
+  [ -f "dv/mutants/equiv/$id.sby" ] || { echo "$id: no miter"; status=1; continue; }
   file=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$table")
   module=$(basename "$file" .sv)
 
@@ -29,4 +31,6 @@ for id in "${ids[@]}"; do
   (cd dv/mutants/equiv && sby -f -d "$repo/build/equiv/$id" "$id.sby") >"build/equiv/$id.log" 2>&1 || true
   result=$(grep -o 'DONE ([A-Z]*' "build/equiv/$id.log" | cut -c7- || echo "no result")
   echo "$id: ${result:-no result} ($((SECONDS - start)) s)"
+  [ "$result" = PASS ] || status=1
 done
+exit $status
