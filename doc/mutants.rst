@@ -271,7 +271,8 @@ id  state
     sets ``open_q`` writes ``fill_q`` as well, so its reset value is never
     seen and the mutant is believed equivalent. An ``eqy`` run over a flat
     wrapper of ``nfe_uoc_build`` did not get past partitioning within ten
-    minutes, so no proof exists yet.
+    minutes, and the SymbiYosys miter of the next section did
+    not finish either.
 49  every BTB bank is read in a lookup cycle, and the bank of the lookup set
     also in a cycle without one. ``bpu-tb`` and the harness runs with ``--random
     5000 --seed 7 --interrupts 20 --debug-halts 5``, with
@@ -326,7 +327,14 @@ free inputs of each copy.
 === ====================================================================
 id  result
 === ====================================================================
-33  RESULT33
+33  The miter did not finish, so the row stays ``survived``.
+    Elaboration takes about four minutes. With ``smtbmc yices`` at depth
+    2, neither the base case nor the induction step had returned after 25
+    minutes. With ``smtbmc bitwuzla`` at depth 2 the base case passed in 49
+    seconds, which is a bounded result and no proof, and the induction step
+    had not returned after 15 minutes. A run at depth 1 with ``bitwuzla``
+    was started last and had not returned either. The runs shared a loaded
+    machine (load average above 20).
 49  No proof was attempted. A miter of two ``nfe_btb`` copies is not
     equivalent at the ports of ``nfe_btb``, because the mutant changes the
     read data of banks that s1 does not select. A proof at the ports of
