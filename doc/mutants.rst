@@ -335,13 +335,13 @@ id  result
     had not returned after 15 minutes. A run at depth 1 with ``bitwuzla``
     was started last and had not returned either. The runs shared a loaded
     machine (load average above 20).
-49  No proof was attempted. A miter of two ``nfe_btb`` copies is not
-    equivalent at the ports of ``nfe_btb``, because the mutant changes the
-    read data of banks that s1 does not select. A proof at the ports of
-    ``nfe_bpu`` needs both copies of the BTB, TAGE and indirect arrays and
-    an induction invariant that equates their contents, which the assertion
-    forms that ``read_slang`` accepts cannot state for a memory. The row
-    stays ``survived``.
+49  No miter was written for this row. It cannot be proved at the ports of
+    ``nfe_btb``, because in a cycle without a lookup the mutant reads the
+    bank of ``lookup_start_i``, and a free ``s1_start_i`` can select that
+    bank in the next cycle. A miter at the ports of ``nfe_bpu`` holds two
+    copies of the BTB, TAGE and indirect arrays, and its induction needs
+    the contents of each pair of arrays to be equal. That invariant was not
+    written, and the row stays ``survived``.
 === ====================================================================
 
 Both waived faults change the design only on states that cannot be reached.
