@@ -218,8 +218,9 @@ uoc     6       5      10       1        0
 total   27      26     49       2        2
 ======= ======= ====== ======== ======== =======
 
-No row ran into the time limit, and row 38 did not build. Two survivors are
-open (rows 33 and 49), so ``make mutants`` fails.
+No row ran into the time limit, and row 38 did not build. Two survivors were
+open after that run (rows 33 and 49), and a third (row 39) after the rerun
+below, so ``make mutants`` fails.
 
 ============ ===== ================================
 test kind    rows  seconds per row, build and run
@@ -302,7 +303,8 @@ the round-robin order only among the rest, so a round-robin pointer stuck at
 way 0 keeps the hit rate of ``sw/uoc_half.elf`` above 95 percent. ``tb-uoc``
 (``MUTANT_TEST=tb-uoc``, 178 seconds) does not kill it either. The row is
 marked ``survived`` and needs a new test that checks the way of each write
-against the round-robin order.
+against the round-robin order. The counts of the results table above are those of
+the full run, before row 41 was removed and row 39 survived.
 
 Equivalence proofs
 ------------------
