@@ -329,14 +329,16 @@ free inputs of each copy.
 === ====================================================================
 id  result
 === ====================================================================
-33  The miter did not finish, so the row stays ``survived``.
-    Elaboration takes about four minutes. With ``smtbmc yices`` at depth
-    2, neither the base case nor the induction step had returned after 25
-    minutes. With ``smtbmc bitwuzla`` at depth 2 the base case passed in 49
-    seconds, which is a bounded result and no proof, and the induction step
-    had not returned after 15 minutes. A run at depth 1 with ``bitwuzla``
-    was started last and had not returned either. The runs shared a loaded
-    machine (load average above 20).
+33  The miter did not finish, so the row stays ``survived``. Elaboration
+    takes about four minutes. With ``smtbmc yices`` at depth 2 neither the
+    base case nor the induction step had returned when the run was stopped
+    after 20 minutes. With ``smtbmc bitwuzla`` at depth 2 the base case
+    passed in 49 seconds, which is a bounded result and no proof, and the
+    induction step had not returned when the run was stopped after 21 minutes. A run at depth 1
+    failed its induction step, which at that depth assumes no earlier
+    assertion, so it says nothing about the miter. The bitwuzla runs used
+    copies of ``33.sby`` with the engine and depth changed. Every run shared a
+    loaded machine (load average above 20).
 49  No miter was written for this row. It cannot be proved at the ports of
     ``nfe_btb``, because in a cycle without a lookup the mutant reads the
     bank of ``lookup_start_i``, and a free ``s1_start_i`` can select that
