@@ -136,9 +136,15 @@ id  reason
 16  line gone after the micro-op cache decision handshake in ``nfe_align``
 38  does not build, because ``drop_or_term`` removed ``| bc_tag_i[way]`` and
     left its member select ``.starts`` behind
+41  line gone after the micro-op data read in the lookup cycle, which
+    derives the second window's bank from the first in ``nfe_uoc_decide``
 === ========================================================================
 
-The line numbers of the other rows follow the merged RTL. Rows 1 and 2 hold
+The line numbers of the other rows follow the merged RTL. Rows 32, 33, 39 and
+40 moved in ``nfe_uoc_build.sv`` when the build stage learned to write one
+block while collecting the next and to decline writes into an overfilled set.
+Their lines were followed through each change of the file, and the text of each
+is unchanged. Rows 1 and 2 hold
 text that now occurs on three lines of ``nfe_align.sv`` each, and their
 lines were followed through the diff of the file rather than by a search.
 
@@ -212,8 +218,9 @@ uoc     6       5      10       1        0
 total   27      26     49       2        2
 ======= ======= ====== ======== ======== =======
 
-No row ran into the time limit, and row 38 did not build. Two survivors are
-open (rows 33 and 49), so ``make mutants`` fails.
+No row ran into the time limit, and row 38 did not build. Two survivors were
+open after that run (rows 33 and 49), and a third (row 39) after the rerun
+below, so ``make mutants`` fails.
 
 ============ ===== ================================
 test kind    rows  seconds per row, build and run
@@ -265,7 +272,8 @@ id  state
     sets ``open_q`` writes ``fill_q`` as well, so its reset value is never
     seen and the mutant is believed equivalent. An ``eqy`` run over a flat
     wrapper of ``nfe_uoc_build`` did not get past partitioning within ten
-    minutes, so no proof exists yet.
+    minutes, and the SymbiYosys miter of the next section did
+    not finish either.
 49  every BTB bank is read in a lookup cycle, and the bank of the lookup set
     also in a cycle without one. ``bpu-tb`` and the harness runs with ``--random
     5000 --seed 7 --interrupts 20 --debug-halts 5``, with
@@ -276,6 +284,69 @@ id  state
     conflict stalls s0), and a write still takes its macro. No ``eqy`` proof
     was run, since it would need that invariant of ``nfe_bpu``.
 === ===========================================================================
+
+The rows that moved with the build stage changes (32, 33, 39 and 40) were run
+again with ``MUTANT_JOBS=3 MUTANT_THREADS=2 dv/mutants/run.sh 32 33 39 40``.
+
+=== ================================ ======= =========================================
+id  test                             seconds result
+=== ================================ ======= =========================================
+32  ``tb-uoc``                       190     killed
+33  ``tb-uoc``                       197     survived, as before
+39  harness on ``sw/uoc_half.elf``   201     survived, hit rate 95.75 percent
+40  ``tb-uoc``                       166     killed
+=== ================================ ======= =========================================
+
+Row 39 is no longer killed. The victim choice now prefers an invalid way, a
+chain line and a line not streamed since it was written, and falls back to
+the round-robin order only among the rest, so a round-robin pointer stuck at
+way 0 keeps the hit rate of ``sw/uoc_half.elf`` above 95 percent. ``tb-uoc``
+(``MUTANT_TEST=tb-uoc``, 178 seconds) does not kill it either. The row is
+marked ``survived`` and needs a new test that checks the way of each write
+against the round-robin order. The counts of the results table above are those of
+the full run, before row 41 was removed and row 39 survived.
+
+Equivalence proofs
+------------------
+
+A survivor that is believed equivalent is checked by a miter under
+``dv/mutants/equiv``. ``dv/mutants/equiv/prove.sh ID...`` (or ``make
+mutants-equiv MUTANT_IDS=ID``) applies the row of the table to a copy of its
+file under ``build/equiv``, renames the module to ``<module>_mutant`` and runs
+SymbiYosys on ``equiv/<ID>.sby``. The formal top instantiates the original and
+the mutated module on the same inputs and asserts that every output is equal
+in every cycle. Both copies start from one arbitrary state, and the first
+cycle is held in reset. Only an unbounded result (k-induction or PDR) counts
+as a proof.
+
+The miter of row 33 (``nfe_uoc_build_equiv_top.sv``, SETS of 64) adds two
+assertions on the paired state, so that the induction closes: every register
+of the two copies other than ``fill_q`` is equal, and ``fill_q`` is equal
+while ``open_q`` is set. The interface signals are driven from ports of the
+formal top, because interface signals that are left undriven become separate
+free inputs of each copy.
+
+=== ====================================================================
+id  result
+=== ====================================================================
+33  The miter did not finish, so the row stays ``survived``. Elaboration
+    takes about four minutes. With ``smtbmc yices`` at depth 2 neither the
+    base case nor the induction step had returned when the run was stopped
+    after 20 minutes. With ``smtbmc bitwuzla`` at depth 2 the base case
+    passed in 49 seconds, which is a bounded result and no proof, and the
+    induction step had not returned when the run was stopped after 21 minutes. A run at depth 1
+    failed its induction step, which at that depth assumes no earlier
+    assertion, so it says nothing about the miter. The bitwuzla runs used
+    copies of ``33.sby`` with the engine and depth changed. Every run shared a
+    loaded machine (load average above 20).
+49  No miter was written for this row. It cannot be proved at the ports of
+    ``nfe_btb``, because in a cycle without a lookup the mutant reads the
+    bank of ``lookup_start_i``, and a free ``s1_start_i`` can select that
+    bank in the next cycle. A miter at the ports of ``nfe_bpu`` holds two
+    copies of the BTB, TAGE and indirect arrays, and its induction needs
+    the contents of each pair of arrays to be equal. That invariant was not
+    written, and the row stays ``survived``.
+=== ====================================================================
 
 Both waived faults change the design only on states that cannot be reached.
 No ``eqy`` proof was run for them, because each mutant differs from the design
