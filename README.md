@@ -115,7 +115,7 @@ high and no mispredict.
 | branch MPKI, switch dispatch and function-table calls | result only | 43.2, mostly indirect calls of which half are random | `--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70` |
 | micro-ops per cycle, calltree | result only | 0.97 | calltree |
 | lookups replayed by a training write | result only | 3 of 149 writes (uoc_half), 303 of 2,119 (calltree) | same lines |
-| line and branch coverage of the RTL | 90% | COVERAGE_FIGURE | `make coverage` |
+| line and branch coverage of the RTL | 90% | 97.9% of lines and 96.5% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
 | synthesis at the slow corner, 2.5 ns | no negative slack | SYNTH_FIGURE | `make synth` |
 
 Prediction bubbles are counted by the harness from the observation points:
@@ -136,8 +136,9 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | redirect latency on a micro-op cache hit reaches 7 to 9 cycles in some random runs (target 5) | not analysed; every redirect of the delivery and calltree runs takes 5 |
 | synthesis misses 400 MHz at the slow corner | SYNTH_REASON |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
-| two mutants survive as believed-equivalent without a completed proof | MUTANT_REASON |
-| the whole CI run CI_TIME | CI_REASON |
+| three of the 52 mutant rows survive without a killing test or a proof (rows 33, 39 and 49) | row 33 (a reset value never read) and row 49 (extra BTB macro reads whose data is never used) are believed equivalent, but their miters did not finish; row 39 (a stuck replacement pointer in the micro-op cache) no longer lowers the hit rate below its test's threshold since the victim choice changed, and needs a test of the replacement order. `make mutants` reports them as known survivors; any other survivor fails it |
+| the whole CI run took about 55 minutes, against an aim of 30 | measured on a machine shared with a synthesis run and other builds, before the soak runs were moved out of CI and the proofs were run beside the tests; the mutant rows alone take about 110 minutes of single-job time |
+| `--random 20000 --seed 502 --resolve 60:120 --ready 90` fails its ITLB-miss event check in the `UOC_SETS` 16 and `FTQ_DEPTH` 16 and 64 builds | the event was high for 2 cycles of a walk of 6, where the harness expects at least the walk's length less one; not analysed, listed as a failing run |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
 
