@@ -134,7 +134,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | micro-op cache hit rate 93.41% and 93.52% on the half-capacity kernels with random entry offsets (target 95%) | sets that the loop overfills, and a footprint of 4-instruction blocks that needs more lines than the cache has while a line holds micro-ops of one window only; listed as failing runs |
 | sustained delivery of 3.55 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 5.39 on 128 blocks of 8 with gaps (targets 3.7 and 5.4) | the micro-op cache holds 63% and 71% of those loops, for the same line-packing reason |
 | redirect latency on a micro-op cache hit reaches 7 to 9 cycles in some random runs (target 5) | not analysed; every redirect of the delivery and calltree runs takes 5 |
-| synthesis misses 400 MHz at the slow corner after two attempts (best -340.3 ps) | the remaining path runs from `satp_i`, which carries a 40% input delay, through the ASID match of the ITLB into the I-cache; registering satp's ASID and mode in nfe_itlb would remove it. The ITLB answer has been registered since, but the merged design (with the micro-op cache and the tagged tables) has not finished synthesis in this session, so its timing is not known. `make synth` maps nfe_icache and nfe_uopq without ABC's choice computation, which did not finish on them, and the design has about a million cells, mostly flop arrays behind wide multiplexers |
+| synthesis misses 400 MHz at the slow corner after two attempts (best -340.3 ps) | the remaining path runs from `satp_i`, which carries a 40% input delay, through the ASID match of the ITLB into the I-cache; registering satp's ASID and mode in nfe_itlb would remove it. The ITLB answer has been registered since, but the merged design (with the micro-op cache and the tagged tables) has not completed synthesis, so its timing is not known. `make synth` maps nfe_icache and nfe_uopq without ABC's choice computation, which did not finish on them, and the design has about a million cells, mostly flop arrays behind wide multiplexers |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | three of the 52 mutant rows survive without a killing test or a proof (rows 33, 39 and 49) | row 33 (a reset value never read) and row 49 (extra BTB macro reads whose data is never used) are believed equivalent, but their miters did not finish; row 39 (a stuck replacement pointer in the micro-op cache) no longer lowers the hit rate below its test's threshold since the victim choice changed, and needs a test of the replacement order. `make mutants` reports them as known survivors; any other survivor fails it |
 | the whole CI run took 48 minutes, against an aim of 30 | measured on a machine shared with a synthesis run and other builds, before the soak runs were moved out of CI and the proofs were run beside the tests; the mutant rows alone take about 110 minutes of single-job time |
