@@ -5,6 +5,8 @@ obj=${1:-obj}
 build=${2:-build}
 scope=${3:-all}
 jobs=${JOBS:-$(nproc)}
+# processor seconds, not wall clock, so that a loaded machine cannot reach it
+cpu_limit=${CPU_LIMIT:-900}
 known=dv/tests/known_failing.txt
 runs="$build/runs"
 rm -rf "$runs"
@@ -23,14 +25,14 @@ mkdir -p "$runs"
     lists=dv/tests/cases/sweep_runs.txt
   fi
   cat $lists | grep -vE '^(#|$)' | while IFS= read -r line; do
-    printf '%s\ttimeout 900 %s/nfe_harness %s\n' "$line" "$obj" "$line"
+    printf '%s\tulimit -S -t %s && %s/nfe_harness %s\n' "$line" "$cpu_limit" "$obj" "$line"
   done
 } >"$runs/jobs.tsv"
 
 run_job() {
-  local index=$1 name=$2 command=$3 dir=$4
+  local index=$1 name=$2 command=$3 dir=$4 start=$SECONDS
   bash -c "$command" >"$dir/$index.log" 2>&1
-  echo $? >"$dir/$index.status"
+  echo "$? $((SECONDS - start))" >"$dir/$index.status"
 }
 export -f run_job
 
@@ -50,9 +52,11 @@ known_failed=0
 index=0
 while IFS=$'\t' read -r name command; do
   index=$((index + 1))
-  status=$(cat "$runs/$index.status" 2>/dev/null || echo missing)
+  read -r status seconds <"$runs/$index.status" 2>/dev/null || { status=missing; seconds=0; }
+  # the harness stops itself at its cycle limit, and 152 is the processor-time limit
+  [ "$status" = 152 ] && status="152, processor time limit"
   if [ "$status" = 0 ]; then
-    echo "PASS $name"
+    echo "PASS $name ($seconds s)"
     passed=$((passed + 1))
   elif [ -f "$known" ] && grep -qxF -- "$name" "$known"; then
     echo "KNOWN-FAIL $name ($runs/$index.log)"

@@ -113,6 +113,9 @@ mutate_and_test() {
     )
   fi
   printf '%s\t%s\t%ss\n' "$id" "$(cat "$dir/result")" "$((SECONDS - start))" | tee "$dir/line"
+
+  # the logs stay, the builds of a finished row would fill the disk
+  rm -rf "$dir/obj" "$dir/build" "$dir"/obj_* "$dir"/build_*
 }
 
 # every mutant starts from one snapshot, so edits made during the run do not reach it
