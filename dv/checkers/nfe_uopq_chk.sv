@@ -4,6 +4,7 @@ module nfe_uopq_chk
     // verilator lint_off VARHIDDEN
     parameter int unsigned FTQ_DEPTH = nfe_pkg::FTQ_DEPTH,
     // verilator lint_on VARHIDDEN
+    parameter int unsigned DEPTH     = UOPQ_DEPTH,
     parameter int unsigned COUNT_W   = 6,
     parameter int unsigned PTR_W     = 6
 ) (
@@ -30,7 +31,7 @@ module nfe_uopq_chk
     input logic [PTR_W-1:0] head_i,
     input logic [PTR_W-1:0] tail_i,
     input ftq_idx_t expect_i,
-    input uop_t [UOPQ_DEPTH-1:0] entry_i
+    input uop_t [DEPTH-1:0] entry_i
 );
 
   localparam int unsigned SPAN_W = OFF_W + 2;
@@ -172,7 +173,7 @@ module nfe_uopq_chk
   logic watch_q;
   int watch_pos_q;
   tag_t watch_tag_q;
-  tag_t [UOPQ_DEPTH-1:0] stored_tag;
+  tag_t [DEPTH-1:0] stored_tag;
   tag_t [DELIVER_W-1:0] shown_tag;
   int delivered;
   logic watch_shown;
@@ -181,7 +182,7 @@ module nfe_uopq_chk
   logic ring_ok;
 
   function automatic int ring(int position);
-    return (position >= int'(UOPQ_DEPTH)) ? position - int'(UOPQ_DEPTH) : position;
+    return (position >= int'(DEPTH)) ? position - int'(DEPTH) : position;
   endfunction
 
   assign take_v = dec_take ? dec_uop_v_i : (uoc_take ? uoc_uop_v_i : '0);
@@ -199,7 +200,7 @@ module nfe_uopq_chk
 
   assign watch_start = !watch_q && !flush_i && candidate != '0;
   assign watch_shown = watch_q && watch_pos_q < int'(DELIVER_W);
-  for (genvar entry = 0; entry < UOPQ_DEPTH; entry++) begin : g_stored
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_stored
     assign stored_tag[entry] = tag_of(entry_i[entry]);
   end
 
@@ -211,7 +212,7 @@ module nfe_uopq_chk
       && shown_tag[watch_pos_q[$clog2(DELIVER_W)-1:0]] == watch_tag_q;
   assign watch_stored = watch_pos_q < int'(count_i)
       && stored_tag[ring(int'(head_i) + watch_pos_q)] == watch_tag_q;
-  assign ring_ok = head_i < PTR_W'(UOPQ_DEPTH) && tail_i == PTR_W'(ring(int'(head_i) + int'(count_i)));
+  assign ring_ok = int'(head_i) < int'(DEPTH) && tail_i == PTR_W'(ring(int'(head_i) + int'(count_i)));
 
   always_ff @(posedge clk_i) begin
     if (rst_i || flush_i) begin
@@ -245,7 +246,7 @@ module nfe_uopq_chk
   assume property (@(posedge clk_i) rst_i || !uoc_valid_i || (uoc_uop_v_i & (uoc_uop_v_i + 1'b1)) == '0);
 
   // single-expression forms of the proof properties
-  assert property (@(posedge clk_i) rst_i || count_i <= COUNT_W'(UOPQ_DEPTH));
+  assert property (@(posedge clk_i) rst_i || count_i <= COUNT_W'(DEPTH));
   assert property (@(posedge clk_i) rst_i || occupancy_q == int'(count_i));
   assert property (@(posedge clk_i) rst_i || !(dec_take && uoc_take));
   assert property (@(posedge clk_i) rst_i || !dec_take || dec_ftq_idx_i == expect_q);
@@ -260,7 +261,7 @@ module nfe_uopq_chk
   assert property (@(posedge clk_i) rst_i || !watch_q || watch_stored);
 `else
   // queue never overflows and matches the reference count
-  assert property (@(posedge clk_i) disable iff (rst_i) count_i <= COUNT_W'(UOPQ_DEPTH));
+  assert property (@(posedge clk_i) disable iff (rst_i) count_i <= COUNT_W'(DEPTH));
   assert property (@(posedge clk_i) disable iff (rst_i) occupancy_q == int'(count_i));
 
   // one input per cycle, blocks admitted in FTQ order
@@ -305,6 +306,7 @@ endmodule
 
 bind nfe_uopq nfe_uopq_chk #(
     .FTQ_DEPTH(FTQ_DEPTH),
+    .DEPTH    (DEPTH),
     .COUNT_W  (COUNT_W),
     .PTR_W    (PTR_W)
 ) u_uopq_chk (

@@ -3,8 +3,10 @@ module nfe_uopq
 #(
     // the build size overrides the package default of the same name
     // verilator lint_off VARHIDDEN
-    parameter int unsigned FTQ_DEPTH = nfe_pkg::FTQ_DEPTH
+    parameter int unsigned FTQ_DEPTH = nfe_pkg::FTQ_DEPTH,
     // verilator lint_on VARHIDDEN
+    // at least UOPQ_IN_W, so that a full write fits and one subtraction wraps every write position
+    parameter int unsigned DEPTH = UOPQ_DEPTH
 ) (
     input logic clk_i,
     input logic rst_i,
@@ -18,12 +20,12 @@ module nfe_uopq
     output logic ev_bubble_o
 );
 
-  localparam int unsigned PTR_W = $clog2(UOPQ_DEPTH);
-  localparam int unsigned COUNT_W = $clog2(UOPQ_DEPTH + 1);
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned IN_COUNT_W = $clog2(UOPQ_IN_W + 1);
   localparam int unsigned SUM_W = PTR_W + 1;
 
-  uop_t [UOPQ_DEPTH-1:0] entry_q;
+  uop_t [DEPTH-1:0] entry_q;
   logic [PTR_W-1:0] head_q;
   logic [PTR_W-1:0] tail_q;
   logic [COUNT_W-1:0] count_q;
@@ -46,7 +48,7 @@ module nfe_uopq
   logic [COUNT_W-1:0] read_count;
 
   function automatic logic [PTR_W-1:0] wrap(logic [SUM_W-1:0] position);
-    return (position >= SUM_W'(UOPQ_DEPTH)) ? PTR_W'(position - SUM_W'(UOPQ_DEPTH)) : PTR_W'(position);
+    return (position >= SUM_W'(DEPTH)) ? PTR_W'(position - SUM_W'(DEPTH)) : PTR_W'(position);
   endfunction
 
   function automatic ftq_idx_t ftq_next(ftq_idx_t index);
@@ -64,7 +66,7 @@ module nfe_uopq
   endfunction
 
   assign flush_all = redirect.valid && redirect.flush_all;
-  assign space = COUNT_W'(UOPQ_DEPTH) - count_q;
+  assign space = COUNT_W'(DEPTH) - count_q;
 
   // admission in FTQ order
   assign dec_count = count_of(dec.uop_v);
@@ -98,7 +100,7 @@ module nfe_uopq
 
   // storage, one enable per entry so that it stays in flops
   always_ff @(posedge clk_i) begin
-    for (int entry = 0; entry < UOPQ_DEPTH; entry++) begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
       for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
         if (write && write_v[lane] && wrap(SUM_W'(tail_q) + SUM_W'(lane)) == PTR_W'(entry)) begin
           entry_q[entry] <= write_uop[lane];
