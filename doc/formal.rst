@@ -35,7 +35,7 @@ depth. The micro-op cache proof is bounded: its properties hold for the first
 8 cycles after reset only, and a depth of 12 did not finish in 7 minutes. For k-induction, k is the number of steps in both the base case and the
 induction step. Run times are those printed by ``make formal`` with the four
 proofs sharing an 8-core machine, where the whole target took 2 minutes and
-31 seconds.
+31 seconds. The ``uopq`` time is an exception and is given below the table.
 
 .. list-table::
    :header-rows: 1
@@ -72,11 +72,11 @@ proofs sharing an 8-core machine, where the whole target took 2 minutes and
      - 9 s
    * - ``uopq``
      - occupancy, admission order, presentation, followed micro-op
-     - ``UOPQ_DEPTH`` 48
+     - ``DEPTH`` 14
      - smtbmc yices, k-induction
      - unbounded (k = 4)
      - PASS
-     - 151 s
+     - 27 s
    * - ``uoc``
      - micro-op cache inclusion: no hit on a window whose line was reported
        since its lookup, no valid window naming a reported line, none after
@@ -90,8 +90,27 @@ proofs sharing an 8-core machine, where the whole target took 2 minutes and
 
 A power-of-two and a non-power-of-two FTQ depth are both proved, because the
 ring pointers wrap at ``FTQ_DEPTH - 1`` rather than at a power of two.
-``UOPQ_DEPTH`` is a package constant, so the queue is proved at its build
-size.
+
+The queue is proved at ``DEPTH`` 14 instead of its build size of 48
+(``UOPQ_DEPTH``). 14 is the smallest depth at which a full 8-wide write can be
+taken in the same cycle as a 6-wide delivery (6 entries held and 8 free). A
+cover of that cycle is unreachable at depth 12. Because 14 is not a power of
+two, a write position that is not wrapped fails the proof, whereas at 16 the
+truncated position would equal the wrapped one. ``FTQ_DEPTH`` is left at 48,
+because the FTQ index has a fixed width of 6 bits and a smaller FTQ depth does
+not shrink the model.
+
+The ``uopq`` time was measured alone with the invocation of ``make formal``,
+run from ``dv/formal``:
+
+.. code-block:: sh
+
+   TMPDIR=/tmp TERM=xterm timeout 540 sby -f -d ../../build/formal/uopq uopq.sby
+
+Reading and elaboration took 4.8 s, model preparation 2.9 s and the
+induction step 19 s, 27 s in all, with a load average of about 6 from other
+jobs on the 8-core machine. Before the change the same command took 108 s at
+the build size.
 
 Properties
 ----------
@@ -149,7 +168,7 @@ the training pointer, with a lap bit to tell a full queue from an empty one.
    * - ``flush_all`` is set for every cause except a predecode correction.
      - ``nfe_ctrl_chk``
      - ``a_flush_by_cause``
-   * - The micro-op count never exceeds ``UOPQ_DEPTH`` and equals a reference
+   * - The micro-op count never exceeds the queue depth and equals a reference
        count of micro-ops taken minus micro-ops delivered.
      - ``nfe_uopq_chk``
      - unnamed, first two of the file
@@ -240,9 +259,9 @@ are counted from the reset cycle, which is cycle 0.
      - FAIL
      - back-end redirect lost, cycle 4
    * - ``uopq``
-     - write index not wrapped at ``UOPQ_DEPTH``
+     - write index not wrapped at ``DEPTH``
      - UNKNOWN
-     - followed micro-op not stored at its position, cycle 9
+     - followed micro-op not stored at its position, cycle 5
    * - ``uopq``
      - micro-op cache input not held off while the decoder is taken
      - FAIL
@@ -257,6 +276,7 @@ Not proved
 - FTQ entry contents and read ports (start, prediction, metadata, snapshot and
   the s1 bypass) are left to simulation. Only the pointers are proved.
 - The FTQ is proved at depths 16 and 20, not at the build size of 48 or at 64.
+- The micro-op queue is proved at a depth of 14, not at its build size of 48.
 - The uopq proof carries one payload bit per micro-op, so it shows that
   micro-ops keep their place but not that every field is copied intact. Field
   integrity is checked by the concurrent form in simulation.

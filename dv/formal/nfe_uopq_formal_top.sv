@@ -1,6 +1,8 @@
 module nfe_uopq_formal_top
   import nfe_pkg::*;
-(
+#(
+    parameter int unsigned DEPTH = UOPQ_DEPTH
+) (
     input logic clk_i,
     input logic rst_i,
     input logic redirect_valid,
@@ -72,7 +74,9 @@ module nfe_uopq_formal_top
     assign uop_mark[slot] = uop[slot].instr[0];
   end
 
-  nfe_uopq u_uopq (
+  nfe_uopq #(
+      .DEPTH(DEPTH)
+  ) u_uopq (
       .clk_i(clk_i),
       .rst_i(rst_i),
       .redirect(u_redirect_if.unit),
