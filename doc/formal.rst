@@ -110,7 +110,8 @@ run from ``dv/formal``:
 Reading and elaboration took 4.8 s, model preparation 2.9 s and the
 induction step 19 s, 27 s in all, with a load average of about 6 from other
 jobs on the 8-core machine. Before the change the same command took 108 s at
-the build size.
+the build size. In a full ``make formal`` run at a load average near 30 the
+proof took 47 s.
 
 Properties
 ----------
