@@ -40,7 +40,7 @@ spike: $(SPIKE)
 
 $(SPIKE):
 	python3 -m venv $(VENV)
-	$(VENV)/bin/pip install --quiet spike
+	$(VENV)/bin/pip install --quiet spike==0.0.5.dev20
 
 # lint: every shipped build, waivers in rtl/lint
 lint:

@@ -42,7 +42,9 @@ build() {
       verilator "${vflags[@]}" --top-module "$2" -Mdir "obj/$2" -f rtl/nfe.f "dv/tb/directed/$2.sv" ;;
     harness)
       make --no-print-directory OBJ=obj HARNESS_JOBS="$threads" obj/nfe_harness sw harness-cases ;;
-    tb-*) ;;
+    tb-*)
+      make --no-print-directory BUILD=build \
+        TB_VFLAGS="--timing --assert -Wno-fatal -Wno-lint -Wno-style -j $threads" "tb-build-${1#tb-}" ;;
     *) echo "unknown test $1"; return 1 ;;
   esac
 }
@@ -138,7 +140,7 @@ survived=0
 not_run=0
 open=0
 for id in "${ids[@]}"; do
-  result=$(cat "$root/$id/result")
+  result=$(cat "$root/$id/result" 2>/dev/null || echo "no result")
   if [ "$id" = clean ]; then
     [ "$result" = survived ] && echo "clean: every test passes" || { echo "clean: $result"; open=$((open + 1)); }
     continue

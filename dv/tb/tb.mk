@@ -186,3 +186,11 @@ tb-uoc: $(foreach sets,$(TB_UOC_SETS),$(TB_BUILD)/uoc/sets$(sets)/tb_uoc)
 	  done; \
 	done
 	@$(call tb_summary,$(TB_BUILD)/uoc/run_*.log,tb-uoc)
+
+# the benches alone, so that a mutant run times its test apart from the build
+.PHONY: tb-build-icache tb-build-decode tb-build-succ tb-build-uoc
+
+tb-build-icache: $(TB_BUILD)/icache/obj/tb_icache
+tb-build-decode: $(TB_BUILD)/decode/obj/tb_decode
+tb-build-succ: $(TB_BUILD)/succ/obj/tb_succ
+tb-build-uoc: $(foreach sets,$(TB_UOC_SETS),$(TB_BUILD)/uoc/sets$(sets)/tb_uoc)
