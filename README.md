@@ -64,9 +64,16 @@ Software sees the stall event numbers and fault causes in `include/nfe_regs.h`.
 ## Running
 
 The test command used by CI is `bash .ci/run`. It installs the Debian packages
-it needs and Spike into `.venv`, then runs lint, elab, the proofs, the unit and
-top-level tests, the parameter sweeps, coverage and the mutant table. The
-soak runs, synthesis, layout and the Murphi models run outside CI.
+it needs and Spike into `.venv`, runs the proofs beside lint and elab before
+any build loads the machine, then the unit and top-level tests beside the
+parameter sweeps, coverage and the mutant table. The soak runs, synthesis,
+layout and the Murphi models run outside CI.
+
+No verdict depends on the machine's load. The harness stops a run at its own
+cycle limit, and `dv/run_tests.sh` also limits each harness run to 900 seconds
+of processor time (`CPU_LIMIT`). The only wall-clock limits are those of a
+proof (540 s in `make formal`) and of a mutant's test run (`MUTANT_TIMEOUT`,
+1,200 s, with the build timed apart), and both runs are far shorter.
 
 | command | what it does |
 | --- | --- |
