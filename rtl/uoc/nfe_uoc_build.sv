@@ -226,12 +226,27 @@ module nfe_uoc_build
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  held_t [UOPQ_IN_W-1:0] lane_held;
+
+  always_comb begin
     for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
-      if (mine && store[lane]) begin
-        held_q[fill_sel_q][lane_slot[lane][3:0]].uop <= pack_uop(build.uop[lane]);
-        held_q[fill_sel_q][lane_slot[lane][3:0]].parcel <= lane_parcel[lane];
-        held_q[fill_sel_q][lane_slot[lane][3:0]].len <= uop_len(build.uop[lane]);
+      lane_held[lane].uop = pack_uop(build.uop[lane]);
+      lane_held[lane].parcel = lane_parcel[lane];
+      lane_held[lane].len = uop_len(build.uop[lane]);
+    end
+  end
+
+  // each entry is written from its own compare, because an indexed write inside the lane loop
+  // builds a mux of the whole buffer for every lane
+  always_ff @(posedge clk_i) begin
+    for (int half = 0; half < 2; half++) begin
+      for (int slot = 0; slot < BLOCK_UOPS; slot++) begin
+        for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
+          if (mine && store[lane] && (fill_sel_q == half[0]) &&
+              (lane_slot[lane][3:0] == 4'(slot))) begin
+            held_q[half][slot] <= lane_held[lane];
+          end
+        end
       end
     end
   end

@@ -125,7 +125,13 @@ module nfe_uoc_tags
   end
 
   always_ff @(posedge clk_i) begin
-    if (wr_valid_i) tag_q[wr_set_i][wr_way_i] <= wr_tag_i;
+    for (int s = 0; s < SETS; s++) begin
+      for (int w = 0; w < UOC_WAYS; w++) begin
+        if (wr_valid_i && (wr_set_i == SET_W'(s)) && (wr_way_i == SLOT_W'(w))) begin
+          tag_q[s][w] <= wr_tag_i;
+        end
+      end
+    end
   end
 
   // a line is written unused and marked used by every hit that streams it
