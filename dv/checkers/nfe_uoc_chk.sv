@@ -3,6 +3,7 @@ module nfe_uoc_chk
   import nfe_uoc_pkg::*;
 #(
     parameter int unsigned SETS = 64,
+    parameter int unsigned WAYS = UOC_WAYS,
     localparam int unsigned SET_W = $clog2(SETS)
 ) (
     input logic clk_i,
@@ -38,21 +39,21 @@ module nfe_uoc_chk
 
     input logic ev_miss_i,
 
-    input logic [SETS-1:0][UOC_WAYS-1:0] tag_valid_i,
-    input uoc_tag_t [SETS-1:0][UOC_WAYS-1:0] tag_i,
+    input logic [SETS-1:0][WAYS-1:0] tag_valid_i,
+    input uoc_tag_t [SETS-1:0][WAYS-1:0] tag_i,
 
     input logic t2_valid_i,
     input vaddr_t t2_start_i,
     input logic [1:0][IC_WAY_W-1:0] t2_line_way_i,
-    input ways_t [1:0] t2_use_i,
-    input uoc_tag_t [1:0][UOC_WAYS-1:0] t2_tag_i,
+    input logic [1:0][WAYS-1:0] t2_use_i,
+    input uoc_tag_t [1:0][WAYS-1:0] t2_tag_i,
 
     input logic [2:0] dq_count_i,
     input logic dq_push_i,
     input logic brec_push_i,
     input logic [3:0] brec_count_i,
 
-    input ways_t [1:0] rd_en_i,
+    input logic [1:0][WAYS-1:0] rd_en_i,
     input logic wr_valid_i,
     input logic [SET_W-1:0] wr_set_i,
     input logic [SLOT_W-1:0] wr_way_i
@@ -83,7 +84,7 @@ module nfe_uoc_chk
     named_after_report = 1'b0;
     valid_after_fence  = 1'b0;
     for (int s = 0; s < SETS; s++) begin
-      for (int w = 0; w < UOC_WAYS; w++) begin
+      for (int w = 0; w < WAYS; w++) begin
         logic [IC_SET_W-1:0] line_set;
         line_set = {tag_i[s][w].vtag[2:0], 3'(s >> 1)};
         if (tag_valid_i[s][w] && report_q && !report_all_q &&
@@ -140,7 +141,7 @@ module nfe_uoc_chk
 
   always_comb begin
     way_mismatch = 1'b0;
-    for (int w = 0; w < UOC_WAYS; w++) begin
+    for (int w = 0; w < WAYS; w++) begin
       if (t2_use_i[0][w] && (t2_tag_i[0][w].way_a != t2_line_way_i[0])) way_mismatch = 1'b1;
       if (t2_use_i[1][w] &&
           (t2_tag_i[1][w].way_a != (t2_start_i[5] ? t2_line_way_i[1] : t2_line_way_i[0]))) begin
@@ -217,7 +218,7 @@ module nfe_uoc_chk
 
   // a data macro is never read and written in one cycle
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    for (genvar way = 0; way < UOC_WAYS; way++) begin : g_way
+    for (genvar way = 0; way < WAYS; way++) begin : g_way
       assert property (@(posedge clk_i) disable iff (rst_i)
           !(rd_en_i[bank][way] && wr_valid_i && (wr_set_i[0] == bank[0]) &&
             (wr_way_i == SLOT_W'(way))))
@@ -228,7 +229,8 @@ module nfe_uoc_chk
 endmodule
 
 bind nfe_uoc nfe_uoc_chk #(
-    .SETS(UOC_SETS)
+    .SETS(UOC_SETS),
+    .WAYS(WAYS)
 ) u_uoc_chk (
     .clk_i(clk_i),
     .rst_i(rst_i),

@@ -4,8 +4,9 @@ module nfe_uoc
 #(
     // the build size overrides the package default of the same name
     // verilator lint_off VARHIDDEN
-    parameter int unsigned UOC_SETS = nfe_pkg::UOC_SETS
+    parameter int unsigned UOC_SETS = nfe_pkg::UOC_SETS,
     // verilator lint_on VARHIDDEN
+    parameter int unsigned WAYS = UOC_WAYS
 ) (
     input logic clk_i,
     input logic rst_i,
@@ -22,35 +23,38 @@ module nfe_uoc
   localparam int unsigned SET_W = $clog2(UOC_SETS);
   localparam int unsigned CLEARS = 5;
 
+  typedef logic [WAYS-1:0] way_mask_t;
+
   // tags
   logic [1:0][SET_W-1:0] lk_set;
-  ways_t [1:0] lk_valid;
-  ways_t [1:0] lk_kill;
-  uoc_tag_t [1:0][UOC_WAYS-1:0] lk_tag;
+  way_mask_t [1:0] lk_valid;
+  way_mask_t [1:0] lk_kill;
+  uoc_tag_t [1:0][WAYS-1:0] lk_tag;
   logic [SET_W-1:0] bc_set;
-  ways_t bc_valid;
-  ways_t bc_used;
+  way_mask_t bc_valid;
+  way_mask_t bc_used;
   logic age;
   logic [SET_W-1:0] age_set;
   logic [SLOT_W-1:0] age_way;
   logic load;
   logic [1:0][SET_W-1:0] load_set;
-  ways_t [1:0] load_ways;
-  uoc_tag_t [UOC_WAYS-1:0] bc_tag;
+  way_mask_t [1:0] load_ways;
+  uoc_tag_t [WAYS-1:0] bc_tag;
   logic [CLEARS-1:0] clr_valid;
   logic [CLEARS-1:0][SET_W-1:0] clr_set;
-  ways_t [CLEARS-1:0] clr_ways;
+  way_mask_t [CLEARS-1:0] clr_ways;
   logic wr_valid;
   logic [SET_W-1:0] wr_set;
   logic [SLOT_W-1:0] wr_way;
   uoc_tag_t wr_tag;
   uoc_line_t wr_data;
-  logic [UOC_SETS-1:0][UOC_WAYS-1:0] tag_valid;
-  uoc_tag_t [UOC_SETS-1:0][UOC_WAYS-1:0] tag_state;
+  logic [UOC_SETS-1:0][WAYS-1:0] tag_valid;
+  uoc_tag_t [UOC_SETS-1:0][WAYS-1:0] tag_state;
 
   nfe_uoc_tags #(
       .SETS  (UOC_SETS),
-      .CLEARS(CLEARS)
+      .CLEARS(CLEARS),
+      .WAYS  (WAYS)
   ) u_tags (
       .clk_i(clk_i),
       .rst_i(rst_i),
@@ -82,9 +86,9 @@ module nfe_uoc
   );
 
   // decisions and the stream stage
-  ways_t [1:0] rd_en;
+  way_mask_t [1:0] rd_en;
   logic [1:0][DATA_ROW_W-1:0] rd_row;
-  uoc_line_t [1:0][UOC_WAYS-1:0] rdata;
+  uoc_line_t [1:0][WAYS-1:0] rdata;
   ftq_idx_t load_idx;
   vaddr_t load_start;
   logic load_taken;
@@ -95,15 +99,16 @@ module nfe_uoc
   logic out_done;
   logic out_load_done;
   logic [1:0][SET_W-1:0] out_set;
-  ways_t [1:0] out_ways;
+  way_mask_t [1:0] out_ways;
   logic out_keep;
   logic brec_push;
   uoc_brec_t brec;
-  ways_t lock_ways;
-  ways_t [1:0] data_busy;
+  way_mask_t lock_ways;
+  way_mask_t [1:0] data_busy;
 
   nfe_uoc_decide #(
-      .SETS(UOC_SETS)
+      .SETS(UOC_SETS),
+      .WAYS(WAYS)
   ) u_decide (
       .clk_i(clk_i),
       .rst_i(rst_i),
@@ -148,7 +153,8 @@ module nfe_uoc
   );
 
   nfe_uoc_stream #(
-      .SETS(UOC_SETS)
+      .SETS(UOC_SETS),
+      .WAYS(WAYS)
   ) u_stream (
       .clk_i(clk_i),
       .rst_i(rst_i),
@@ -174,7 +180,8 @@ module nfe_uoc
 
   // build buffer
   nfe_uoc_build #(
-      .SETS(UOC_SETS)
+      .SETS(UOC_SETS),
+      .WAYS(WAYS)
   ) u_build (
       .clk_i(clk_i),
       .rst_i(rst_i),
@@ -204,7 +211,7 @@ module nfe_uoc
 
   // micro-op data, one macro per bank and way; a write never meets a read of its macro
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    for (genvar way = 0; way < UOC_WAYS; way++) begin : g_way
+    for (genvar way = 0; way < WAYS; way++) begin : g_way
       logic write;
       logic [LINE_BITS-1:0] line_out;
 

@@ -3,6 +3,7 @@ module nfe_uoc_build
   import nfe_uoc_pkg::*;
 #(
     parameter  int unsigned SETS  = 64,
+    parameter  int unsigned WAYS  = UOC_WAYS,
     localparam int unsigned SET_W = $clog2(SETS)
 ) (
     input logic clk_i,
@@ -17,11 +18,11 @@ module nfe_uoc_build
 
     // tags of the set being written
     output logic [SET_W-1:0] bc_set_o,
-    input ways_t bc_valid_i,
-    input ways_t bc_used_i,
-    input uoc_tag_t [UOC_WAYS-1:0] bc_tag_i,
-    input ways_t lock_ways_i,
-    input ways_t [1:0] data_busy_i,
+    input logic [WAYS-1:0] bc_valid_i,
+    input logic [WAYS-1:0] bc_used_i,
+    input uoc_tag_t [WAYS-1:0] bc_tag_i,
+    input logic [WAYS-1:0] lock_ways_i,
+    input logic [1:0][WAYS-1:0] data_busy_i,
 
     // line write and the chain it replaces
     output logic wr_valid_o,
@@ -31,7 +32,7 @@ module nfe_uoc_build
     output uoc_line_t wr_data_o,
     output logic clr_valid_o,
     output logic [SET_W-1:0] clr_set_o,
-    output ways_t clr_ways_o,
+    output logic [WAYS-1:0] clr_ways_o,
 
     // line aged by a declined write
     output logic age_o,
@@ -42,6 +43,8 @@ module nfe_uoc_build
   localparam int unsigned REC_DEPTH = 8;
   localparam int unsigned REC_PTR_W = 3;
   localparam int unsigned REC_COUNT_W = 4;
+
+  typedef logic [WAYS-1:0] way_mask_t;
 
   typedef struct packed {
     uoc_uop_t uop;
@@ -274,7 +277,7 @@ module nfe_uoc_build
 
   win_t window;
   logic [SET_W-1:0] set;
-  ways_t chain;
+  way_mask_t chain;
   logic [NEXT_W-1:0] chain_next;
   logic [WIN_PARCELS-1:0] chain_starts;
   logic [2:0] chain_lines;
@@ -293,7 +296,7 @@ module nfe_uoc_build
     chain_next   = '0;
     chain_starts = '0;
     chain_lines  = '0;
-    for (int way = 0; way < UOC_WAYS; way++) begin
+    for (int way = 0; way < WAYS; way++) begin
       chain[way] = bc_valid_i[way] &&
           tag_matches(bc_tag_i[way], window, wrec_q.translated, wrec_q.asid);
       if (chain[way]) begin
@@ -388,10 +391,10 @@ module nfe_uoc_build
   // line streamed since it was written or last aged; when every usable line is in use the
   // write is declined and one line is aged, so a set that a loop overfills keeps most of it
   logic bank;
-  ways_t usable;
-  ways_t replaceable;
-  ways_t ready_ways;
-  ways_t preferred;
+  way_mask_t usable;
+  way_mask_t replaceable;
+  way_mask_t ready_ways;
+  way_mask_t preferred;
   logic victim_found;
   logic [SLOT_W-1:0] victim;
   logic [SLOT_W-1:0] oldest;
@@ -405,25 +408,25 @@ module nfe_uoc_build
   always_comb begin
     victim_found = 1'b0;
     victim = '0;
-    for (int i = UOC_WAYS - 1; i >= 0; i--) begin
+    for (int i = WAYS - 1; i >= 0; i--) begin
       logic [SLOT_W-1:0] way;
-      way = (rr_q + SLOT_W'(i) >= SLOT_W'(UOC_WAYS)) ? rr_q + SLOT_W'(i) - SLOT_W'(UOC_WAYS) :
+      way = (rr_q + SLOT_W'(i) >= SLOT_W'(WAYS)) ? rr_q + SLOT_W'(i) - SLOT_W'(WAYS) :
           rr_q + SLOT_W'(i);
       if (ready_ways[way]) begin
         victim_found = 1'b1;
         victim = way;
       end
     end
-    for (int i = UOC_WAYS - 1; i >= 0; i--) begin
+    for (int i = WAYS - 1; i >= 0; i--) begin
       if (preferred[i]) victim = SLOT_W'(i);
     end
   end
 
   always_comb begin
     oldest = '0;
-    for (int i = UOC_WAYS - 1; i >= 0; i--) begin
+    for (int i = WAYS - 1; i >= 0; i--) begin
       logic [SLOT_W-1:0] way;
-      way = (rr_q + SLOT_W'(i) >= SLOT_W'(UOC_WAYS)) ? rr_q + SLOT_W'(i) - SLOT_W'(UOC_WAYS) :
+      way = (rr_q + SLOT_W'(i) >= SLOT_W'(WAYS)) ? rr_q + SLOT_W'(i) - SLOT_W'(WAYS) :
           rr_q + SLOT_W'(i);
       if (usable[way]) oldest = way;
     end
@@ -453,11 +456,11 @@ module nfe_uoc_build
   assign wr_data_o = line_data;
 
   // a valid victim takes the rest of its own chain with it, so no chain keeps a hole
-  ways_t victim_chain;
+  way_mask_t victim_chain;
 
   always_comb begin
     victim_chain = '0;
-    for (int way = 0; way < UOC_WAYS; way++) begin
+    for (int way = 0; way < WAYS; way++) begin
       if (bc_valid_i[way] && (bc_tag_i[way].vtag == bc_tag_i[victim].vtag) &&
           (bc_tag_i[way].translated == bc_tag_i[victim].translated) &&
           (bc_tag_i[way].asid == bc_tag_i[victim].asid)) begin
@@ -470,7 +473,7 @@ module nfe_uoc_build
   assign clr_valid_o = write && ((fresh_q && !append) || (victim_chain != '0));
   assign clr_set_o = set;
   assign clr_ways_o = (((fresh_q && !append) ? chain : '0) | victim_chain) &
-      ~(ways_t'(1) << victim);
+      ~(way_mask_t'(1) << victim);
 
   logic next_part;
   logic part_last;
@@ -551,7 +554,7 @@ module nfe_uoc_build
     if (rst_i) begin
       rr_q <= '0;
     end else if (write || age_o) begin
-      rr_q <= (rr_q == SLOT_W'(UOC_WAYS - 1)) ? '0 : rr_q + SLOT_W'(1);
+      rr_q <= (rr_q == SLOT_W'(WAYS - 1)) ? '0 : rr_q + SLOT_W'(1);
     end
   end
 

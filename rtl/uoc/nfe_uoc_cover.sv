@@ -1,17 +1,19 @@
 module nfe_uoc_cover
   import nfe_pkg::*;
   import nfe_uoc_pkg::*;
-(
+#(
+    parameter int unsigned WAYS = UOC_WAYS
+) (
     input logic [OFF_W-1:0] first_i,
     input logic [OFF_W-1:0] end_off_i,
     input logic taken_i,
     input br_kind_e kind_i,
-    input ways_t [1:0] match_i,
-    input uoc_tag_t [1:0][UOC_WAYS-1:0] tag_i,
+    input logic [1:0][WAYS-1:0] match_i,
+    input uoc_tag_t [1:0][WAYS-1:0] tag_i,
 
     // windows whose matching lines fail tag parity
-    output logic  [1:0] tag_error_o,
-    output ways_t [1:0] use_o,
+    output logic [1:0] tag_error_o,
+    output logic [1:0][WAYS-1:0] use_o,
 
     // per entry offset: 0 at the block start, 1 past a straddling tail
     output logic [1:0] hit_o,
@@ -36,7 +38,7 @@ module nfe_uoc_cover
   always_comb begin
     for (int window = 0; window < 2; window++) begin
       tag_error_o[window] = 1'b0;
-      for (int way = 0; way < UOC_WAYS; way++) begin
+      for (int way = 0; way < WAYS; way++) begin
         if (match_i[window][way] && (^tag_i[window][way])) tag_error_o[window] = 1'b1;
       end
       use_o[window] = tag_error_o[window] ? '0 : match_i[window];
@@ -58,7 +60,7 @@ module nfe_uoc_cover
         owner[window][p] = '0;
         slot[window][p]  = '0;
       end
-      for (int way = 0; way < UOC_WAYS; way++) begin
+      for (int way = 0; way < WAYS; way++) begin
         if (use_o[window][way]) begin
           starts[window] = starts[window] | tag_i[window][way].starts;
           for (int p = 0; p < WIN_PARCELS; p++) begin

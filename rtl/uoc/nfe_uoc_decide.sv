@@ -3,6 +3,7 @@ module nfe_uoc_decide
   import nfe_uoc_pkg::*;
 #(
     parameter  int unsigned SETS  = 64,
+    parameter  int unsigned WAYS  = UOC_WAYS,
     localparam int unsigned SET_W = $clog2(SETS)
 ) (
     input logic clk_i,
@@ -14,9 +15,9 @@ module nfe_uoc_decide
 
     // tag reads
     output logic [1:0][SET_W-1:0] lk_set_o,
-    input ways_t [1:0] lk_valid_i,
-    input ways_t [1:0] lk_kill_i,
-    input uoc_tag_t [1:0][UOC_WAYS-1:0] lk_tag_i,
+    input logic [1:0][WAYS-1:0] lk_valid_i,
+    input logic [1:0][WAYS-1:0] lk_kill_i,
+    input uoc_tag_t [1:0][WAYS-1:0] lk_tag_i,
 
     // line write of this cycle, which no compare may hit
     input logic wr_valid_i,
@@ -26,12 +27,12 @@ module nfe_uoc_decide
     // parity clears: tag errors of both windows, then data errors of both windows
     output logic [3:0] clr_valid_o,
     output logic [3:0][SET_W-1:0] clr_set_o,
-    output ways_t [3:0] clr_ways_o,
+    output logic [3:0][WAYS-1:0] clr_ways_o,
 
     // data macro reads
-    output ways_t [1:0] rd_en_o,
+    output logic [1:0][WAYS-1:0] rd_en_o,
     output logic [1:0][DATA_ROW_W-1:0] rd_row_o,
-    input uoc_line_t [1:0][UOC_WAYS-1:0] rdata_i,
+    input uoc_line_t [1:0][WAYS-1:0] rdata_i,
 
     // hit handed to the stream stage
     output logic load_o,
@@ -42,12 +43,12 @@ module nfe_uoc_decide
     output logic [BLOCK_UOP_W-1:0] load_count_o,
     output uoc_pick_t [BLOCK_UOPS-1:0] load_pick_o,
     output logic [1:0][SET_W-1:0] load_set_o,
-    output ways_t [1:0] load_ways_o,
+    output logic [1:0][WAYS-1:0] load_ways_o,
     input logic out_busy_i,
     input logic out_done_i,
     input logic out_load_done_i,
     input logic [1:0][SET_W-1:0] out_set_i,
-    input ways_t [1:0] out_ways_i,
+    input logic [1:0][WAYS-1:0] out_ways_i,
     output logic out_keep_o,
 
     // decoded block handed to the build buffer
@@ -56,8 +57,8 @@ module nfe_uoc_decide
 
     // ways that a build write must not replace, and macros it must not write
     input logic [SET_W-1:0] lock_set_i,
-    output ways_t lock_ways_o,
-    output ways_t [1:0] data_busy_o,
+    output logic [WAYS-1:0] lock_ways_o,
+    output logic [1:0][WAYS-1:0] data_busy_o,
 
     output logic ev_miss_o
 );
@@ -65,6 +66,8 @@ module nfe_uoc_decide
   localparam int unsigned DQ_DEPTH = 4;
   localparam int unsigned DQ_PTR_W = 2;
   localparam int unsigned DQ_COUNT_W = 3;
+
+  typedef logic [WAYS-1:0] way_mask_t;
 
   typedef struct packed {
     ftq_idx_t ftq_idx;
@@ -81,7 +84,7 @@ module nfe_uoc_decide
     logic line_cross;
     logic [1:0][IC_WAY_W-1:0] line_way;
     logic [1:0][SET_W-1:0] set;
-    ways_t [1:0] ways;
+    way_mask_t [1:0] ways;
     logic [1:0] hit;
     logic [1:0] skip_next;
     logic [1:0][BLOCK_UOP_W-1:0] count;
@@ -106,7 +109,7 @@ module nfe_uoc_decide
   // tag stage
   win_t [1:0] window;
   logic reach_second;
-  ways_t [1:0] match;
+  way_mask_t [1:0] match;
 
   assign window[0] = lookup.start[VA_W-1:5];
   assign window[1] = window[0] + WIN_W'(1);
@@ -116,7 +119,7 @@ module nfe_uoc_decide
     assign lk_set_o[w] = window[w][SET_W-1:0];
 
     always_comb begin
-      for (int way = 0; way < UOC_WAYS; way++) begin
+      for (int way = 0; way < WAYS; way++) begin
         match[w][way] = lk_valid_i[w][way] && !lk_kill_i[w][way] &&
             !(wr_valid_i && (wr_set_i == lk_set_o[w]) && (wr_way_i == SLOT_W'(way))) &&
             tag_matches(lk_tag_i[w][way], window[w], lookup.translated, lookup.asid) &&
@@ -127,11 +130,11 @@ module nfe_uoc_decide
 
   // ways whose data a lookup into an idle decision stage reads at once; the compare leaves out
   // the kill and write terms, which depend on this read through the build buffer
-  ways_t [1:0] early_match;
+  way_mask_t [1:0] early_match;
 
   for (genvar w = 0; w < 2; w++) begin : g_early
     always_comb begin
-      for (int way = 0; way < UOC_WAYS; way++) begin
+      for (int way = 0; way < WAYS; way++) begin
         early_match[w][way] = lk_valid_i[w][way] &&
             tag_matches(lk_tag_i[w][way], window[w], lookup.translated, lookup.asid) &&
             ((w == 0) || reach_second);
@@ -142,8 +145,8 @@ module nfe_uoc_decide
   // coverage stage
   logic t2_valid_q;
   entry_t t2_q;
-  ways_t [1:0] t2_match_q;
-  uoc_tag_t [1:0][UOC_WAYS-1:0] t2_tag_q;
+  way_mask_t [1:0] t2_match_q;
+  uoc_tag_t [1:0][WAYS-1:0] t2_tag_q;
   br_kind_e t2_kind_q;
 
   always_ff @(posedge clk_i) begin
@@ -182,14 +185,16 @@ module nfe_uoc_decide
   end
 
   logic [1:0] t2_tag_error;
-  ways_t [1:0] t2_use;
+  way_mask_t [1:0] t2_use;
   logic [1:0] t2_hit;
   logic [1:0] t2_skip_next;
   logic [1:0][BLOCK_UOP_W-1:0] t2_count;
   uoc_pick_t [1:0][BLOCK_UOPS-1:0] t2_pick;
   entry_t t2_entry;
 
-  nfe_uoc_cover u_cover (
+  nfe_uoc_cover #(
+      .WAYS(WAYS)
+  ) u_cover (
       .first_i(t2_q.start[4:1]),
       .end_off_i(t2_q.end_off),
       .taken_i(t2_q.taken),
@@ -233,7 +238,7 @@ module nfe_uoc_decide
   logic pop;
   logic bypass;
   logic early_q;
-  ways_t [1:0] early_en_q;
+  way_mask_t [1:0] early_en_q;
 
   // the coverage stage decides at once when no older block waits
   assign rd_next = rd_ptr_q + DQ_PTR_W'(1);
@@ -270,14 +275,14 @@ module nfe_uoc_decide
   logic loaded_q;
   logic [DQ_PTR_W-1:0] loaded_slot_q;
   logic head_loaded;
-  logic [1:0][UOC_WAYS-1:0][LINE_UOPS-1:0] slot_error;
+  logic [1:0][WAYS-1:0][LINE_UOPS-1:0] slot_error;
   logic data_error;
 
   assign head_loaded = bypass ? early_q : (loaded_q && (loaded_slot_q == rd_ptr_q));
 
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
-      for (int way = 0; way < UOC_WAYS; way++) begin
+      for (int way = 0; way < WAYS; way++) begin
         for (int s = 0; s < LINE_UOPS; s++) slot_error[bank][way][s] = ^rdata_i[bank][way][s];
       end
     end
@@ -290,7 +295,7 @@ module nfe_uoc_decide
       logic bank;
       pick = head.pick[entry_sel][k];
       bank = head.start[5] ^ pick.parcel[4];
-      if ((BLOCK_UOP_W'(k) < head.count[entry_sel]) && (pick.way < SLOT_W'(UOC_WAYS)) &&
+      if ((BLOCK_UOP_W'(k) < head.count[entry_sel]) && (pick.way < SLOT_W'(WAYS)) &&
           (pick.slot < SLOT_W'(LINE_UOPS)) && slot_error[bank][pick.way][pick.slot]) begin
         data_error = 1'b1;
       end
@@ -355,7 +360,7 @@ module nfe_uoc_decide
   logic [DQ_PTR_W-1:0] read_slot;
   logic read_bank;
   logic [1:0][SET_W-1:0] read_set;
-  ways_t [1:0] read_ways;
+  way_mask_t [1:0] read_ways;
   logic read_want;
   logic read_go;
 
@@ -510,8 +515,8 @@ module nfe_uoc_decide
       (redirect.ftq_idx == last_miss_idx_q);
 
   // ways that in-flight lookups will read
-  function automatic ways_t ways_in(logic [1:0][SET_W-1:0] set, ways_t [1:0] ways,
-                                    logic [SET_W-1:0] query);
+  function automatic way_mask_t ways_in(logic [1:0][SET_W-1:0] set, way_mask_t [1:0] ways,
+                                        logic [SET_W-1:0] query);
     return ((set[0] == query) ? ways[0] : '0) | ((set[1] == query) ? ways[1] : '0);
   endfunction
 
@@ -528,7 +533,7 @@ module nfe_uoc_decide
 
   // macros whose output register holds data still to be used
   logic loaded_bank;
-  ways_t [1:0] loaded_ways;
+  way_mask_t [1:0] loaded_ways;
 
   assign loaded_bank = dq_q[loaded_slot_q].start[5];
   assign loaded_ways = dq_q[loaded_slot_q].ways;

@@ -3,6 +3,7 @@ module nfe_uoc_stream
   import nfe_uoc_pkg::*;
 #(
     parameter  int unsigned SETS  = 64,
+    parameter  int unsigned WAYS  = UOC_WAYS,
     localparam int unsigned SET_W = $clog2(SETS)
 ) (
     input logic clk_i,
@@ -19,10 +20,10 @@ module nfe_uoc_stream
     input logic [BLOCK_UOP_W-1:0] load_count_i,
     input uoc_pick_t [BLOCK_UOPS-1:0] load_pick_i,
     input logic [1:0][SET_W-1:0] load_set_i,
-    input ways_t [1:0] load_ways_i,
+    input logic [1:0][WAYS-1:0] load_ways_i,
 
     // macro outputs, held while a block is in this stage
-    input uoc_line_t [1:0][UOC_WAYS-1:0] rdata_i,
+    input uoc_line_t [1:0][WAYS-1:0] rdata_i,
 
     nfe_uop_wr_if.producer stream,
 
@@ -30,7 +31,7 @@ module nfe_uoc_stream
     output logic done_o,
     output logic load_done_o,
     output logic [1:0][SET_W-1:0] set_o,
-    output ways_t [1:0] ways_o
+    output logic [1:0][WAYS-1:0] ways_o
 );
 
   logic busy_q;
@@ -42,7 +43,7 @@ module nfe_uoc_stream
   logic [BLOCK_UOP_W-1:0] count_q;
   uoc_pick_t [BLOCK_UOPS-1:0] pick_q;
   logic [1:0][SET_W-1:0] set_q;
-  ways_t [1:0] ways_q;
+  logic [1:0][WAYS-1:0] ways_q;
 
   logic flush;
 
@@ -68,7 +69,7 @@ module nfe_uoc_stream
       logic bank;
       bank = load_start_i[5] ^ load_pick_i[k].parcel[4];
       load_data[k] = '0;
-      for (int way = 0; way < UOC_WAYS; way++) begin
+      for (int way = 0; way < WAYS; way++) begin
         for (int s = 0; s < LINE_UOPS; s++) begin
           if ((load_pick_i[k].way == SLOT_W'(way)) && (load_pick_i[k].slot == SLOT_W'(s))) begin
             load_data[k] = rdata_i[bank][way][s];

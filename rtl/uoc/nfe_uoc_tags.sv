@@ -4,6 +4,7 @@ module nfe_uoc_tags
 #(
     parameter  int unsigned SETS   = 64,
     parameter  int unsigned CLEARS = 3,
+    parameter  int unsigned WAYS   = UOC_WAYS,
     localparam int unsigned SET_W  = $clog2(SETS)
 ) (
     input logic clk_i,
@@ -13,20 +14,20 @@ module nfe_uoc_tags
 
     // lookup read of the two windows of a block
     input logic [1:0][SET_W-1:0] lk_set_i,
-    output ways_t [1:0] lk_valid_o,
-    output ways_t [1:0] lk_kill_o,
-    output uoc_tag_t [1:0][UOC_WAYS-1:0] lk_tag_o,
+    output logic [1:0][WAYS-1:0] lk_valid_o,
+    output logic [1:0][WAYS-1:0] lk_kill_o,
+    output uoc_tag_t [1:0][WAYS-1:0] lk_tag_o,
 
     // build read of one set
     input logic [SET_W-1:0] bc_set_i,
-    output ways_t bc_valid_o,
-    output ways_t bc_used_o,
-    output uoc_tag_t [UOC_WAYS-1:0] bc_tag_o,
+    output logic [WAYS-1:0] bc_valid_o,
+    output logic [WAYS-1:0] bc_used_o,
+    output uoc_tag_t [WAYS-1:0] bc_tag_o,
 
     // lines that a hit streams, and a line that a declined build ages
     input logic use_i,
     input logic [1:0][SET_W-1:0] use_set_i,
-    input ways_t [1:0] use_ways_i,
+    input logic [1:0][WAYS-1:0] use_ways_i,
     input logic age_i,
     input logic [SET_W-1:0] age_set_i,
     input logic [SLOT_W-1:0] age_way_i,
@@ -34,7 +35,7 @@ module nfe_uoc_tags
     // valid clears for parity errors and replaced chains
     input logic [CLEARS-1:0] clr_valid_i,
     input logic [CLEARS-1:0][SET_W-1:0] clr_set_i,
-    input ways_t [CLEARS-1:0] clr_ways_i,
+    input logic [CLEARS-1:0][WAYS-1:0] clr_ways_i,
 
     // line write
     input logic wr_valid_i,
@@ -43,12 +44,12 @@ module nfe_uoc_tags
     input uoc_tag_t wr_tag_i,
 
     // state for the bound checker
-    output logic [SETS-1:0][UOC_WAYS-1:0] valid_o,
-    output uoc_tag_t [SETS-1:0][UOC_WAYS-1:0] tag_o
+    output logic [SETS-1:0][WAYS-1:0] valid_o,
+    output uoc_tag_t [SETS-1:0][WAYS-1:0] tag_o
 );
 
-  logic [SETS-1:0][UOC_WAYS-1:0] valid_q;
-  uoc_tag_t [SETS-1:0][UOC_WAYS-1:0] tag_q;
+  logic [SETS-1:0][WAYS-1:0] valid_q;
+  uoc_tag_t [SETS-1:0][WAYS-1:0] tag_q;
 
   logic fence_i;
   logic sfence;
@@ -90,11 +91,11 @@ module nfe_uoc_tags
   /* verilator lint_on UNUSEDSIGNAL */
 
   // lines that leave this cycle
-  logic [SETS-1:0][UOC_WAYS-1:0] kill;
+  logic [SETS-1:0][WAYS-1:0] kill;
 
   always_comb begin
     for (int s = 0; s < SETS; s++) begin
-      for (int w = 0; w < UOC_WAYS; w++) begin
+      for (int w = 0; w < WAYS; w++) begin
         kill[s][w] = fence_all || line_reported(tag_q[s][w], SET_W'(s)) || line_fenced(tag_q[s][w]);
         for (int c = 0; c < CLEARS; c++) begin
           if (clr_valid_i[c] && (clr_set_i[c] == SET_W'(s)) && clr_ways_i[c][w]) kill[s][w] = 1'b1;
@@ -113,7 +114,7 @@ module nfe_uoc_tags
       valid_q <= '0;
     end else begin
       for (int s = 0; s < SETS; s++) begin
-        for (int w = 0; w < UOC_WAYS; w++) begin
+        for (int w = 0; w < WAYS; w++) begin
           if (wr_valid_i && (wr_set_i == SET_W'(s)) && (wr_way_i == SLOT_W'(w))) begin
             valid_q[s][w] <= write_keep;
           end else if (kill[s][w]) begin
@@ -126,7 +127,7 @@ module nfe_uoc_tags
 
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < SETS; s++) begin
-      for (int w = 0; w < UOC_WAYS; w++) begin
+      for (int w = 0; w < WAYS; w++) begin
         if (wr_valid_i && (wr_set_i == SET_W'(s)) && (wr_way_i == SLOT_W'(w))) begin
           tag_q[s][w] <= wr_tag_i;
         end
@@ -135,14 +136,14 @@ module nfe_uoc_tags
   end
 
   // a line is written unused and marked used by every hit that streams it
-  logic [SETS-1:0][UOC_WAYS-1:0] used_q;
+  logic [SETS-1:0][WAYS-1:0] used_q;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       used_q <= '0;
     end else begin
       for (int s = 0; s < SETS; s++) begin
-        for (int w = 0; w < UOC_WAYS; w++) begin
+        for (int w = 0; w < WAYS; w++) begin
           if (wr_valid_i && (wr_set_i == SET_W'(s)) && (wr_way_i == SLOT_W'(w))) begin
             used_q[s][w] <= 1'b0;
           end else if (use_i && (((use_set_i[0] == SET_W'(s)) && use_ways_i[0][w]) ||
