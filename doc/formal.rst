@@ -31,11 +31,14 @@ Proofs
 
 The k-induction proofs (smtbmc with yices) and the PDR proof (abc pdr) are
 complete, so every property holds in every reachable state, not only to a
-depth. The micro-op cache proof is bounded: its properties hold for the first
-8 cycles after reset only, and a depth of 12 did not finish in 7 minutes. For k-induction, k is the number of steps in both the base case and the
-induction step. Run times are those printed by ``make formal`` with the four
-proofs sharing an 8-core machine, where the whole target took 2 minutes and
-31 seconds.
+depth. The micro-op cache proof is bounded, and its properties hold for the
+first 8 cycles after reset only. For k-induction, k is the number of steps in
+both the base case and the induction step. The times of the FTQ, ctrl and uopq
+proofs are those printed by ``make formal`` with the four proofs sharing an
+8-core machine. The uoc time is that of its proof run alone with the command
+that ``make formal`` uses (``timeout 540 sby -f uoc.sby`` in ``dv/formal``) on
+an 8-core machine at a load average of about 2. At a load average of 15 the
+same run took 110 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -82,16 +85,24 @@ proofs sharing an 8-core machine, where the whole target took 2 minutes and
        since its lookup, no valid window naming a reported line, none after
        FENCE.I (the tag array, decisions and build buffer; data macros and
        stream stage left out)
-     - ``UOC_SETS`` 16
+     - ``UOC_SETS`` 16, two ways
      - smtbmc yices, bounded
      - 8 cycles
      - PASS
-     - about 2 min
+     - 58 s
 
 A power-of-two and a non-power-of-two FTQ depth are both proved, because the
 ring pointers wrap at ``FTQ_DEPTH - 1`` rather than at a power of two.
 ``UOPQ_DEPTH`` is a package constant, so the queue is proved at its build
 size.
+
+The micro-op cache is proved with 16 sets and two ways, the smallest size at
+which blocks still share sets and compete for ways. Fewer sets are not
+possible, because the line tag holds the window number above its low four
+bits. Every module of the unit takes the way count as the parameter ``WAYS``,
+which defaults to ``UOC_WAYS`` (6), and the formal testbench sets it to 2.
+At six ways the same run took 98 seconds. The smaller size keeps the proof well
+inside the 540-second limit when CI shares the machine with other jobs.
 
 Properties
 ----------
@@ -251,9 +262,12 @@ are counted from the reset cycle, which is cycle 0.
 Not proved
 ----------
 
-- Micro-op cache inclusion is proved for 8 cycles after reset only, without
-  the data macros and the stream stage. Its protocol is also model-checked in
-  Murphi, as described in the chapter Micro-op cache inclusion.
+- Micro-op cache inclusion is proved for 8 cycles after reset only, at two
+  ways and without the data macros and the stream stage. The first line write
+  is reachable in cycle 6, so the bound covers a report in the write cycle but
+  not the removal of a line that is already valid. Its protocol is also
+  model-checked in Murphi, as described in the chapter Micro-op cache
+  inclusion.
 - FTQ entry contents and read ports (start, prediction, metadata, snapshot and
   the s1 bypass) are left to simulation. Only the pointers are proved.
 - The FTQ is proved at depths 16 and 20, not at the build size of 48 or at 64.

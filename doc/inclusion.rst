@@ -311,12 +311,12 @@ Formal proof
 
 ``dv/formal/uoc.sby`` runs a bounded SymbiYosys proof (``smtbmc`` with yices)
 of the tag array, the decision stage and the build buffer of ``nfe_uoc`` at
-``UOC_SETS`` 16. The data macros and the stream stage are left out, and their
-outputs are free inputs, because no inclusion property depends on micro-op
-data. Every other input is free, apart from reset in the first cycle. A ghost
-in ``dv/formal/nfe_uoc_formal_top.sv`` numbers lookups in order and remembers,
-per block, whether a report has named one of its lines since the lookup. The
-proof checks three properties:
+``UOC_SETS`` 16 and two ways. The data macros and the stream stage are left
+out, and their outputs are free inputs, because no inclusion property depends
+on micro-op data. Every other input is free, apart from reset in the first
+cycle. A ghost in ``dv/formal/nfe_uoc_formal_top.sv`` numbers lookups in order
+and remembers, per block, whether a report has named one of its lines since
+the lookup. The proof checks three properties:
 
 * in the cycle after a report, no valid line names the reported I-cache line
   (and none is valid after an invalidate-all report)
@@ -325,9 +325,9 @@ proof checks three properties:
 * no build writes a line for a block whose lines were reported since its
   lookup
 
-The proof is bounded at a depth of 8 cycles from reset, which takes about a
-minute. A depth of 12 was started and had not finished step 9 after 7 minutes.
-The same properties are concurrent assertions of the bound checker
+The proof is bounded at a depth of 8 cycles from reset, which takes under a
+minute. A depth of 12, tried at six ways, had not finished step 9 after 7
+minutes. The same properties are concurrent assertions of the bound checker
 ``dv/checkers/nfe_uoc_chk.sv``, which runs in every simulation of the unit
 testbench and of the top-level harness.
 

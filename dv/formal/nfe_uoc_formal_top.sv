@@ -1,7 +1,13 @@
 module nfe_uoc_formal_top
   import nfe_pkg::*;
   import nfe_uoc_pkg::*;
-(
+#(
+    // smallest size at which lookups still share sets and compete for ways; the tag holds the
+    // window above its low four bits, so fewer than 16 sets would lose address bits
+    parameter  int unsigned SETS  = 16,
+    parameter  int unsigned WAYS  = 2,
+    localparam int unsigned SET_W = $clog2(SETS)
+) (
     input logic clk_i,
     input logic rst_i,
     input logic redirect_valid,
@@ -32,17 +38,17 @@ module nfe_uoc_formal_top
     input uop_t [UOPQ_IN_W-1:0] build_uop,
     input ftq_idx_t build_id,
     input logic build_end,
-    input uoc_line_t [1:0][UOC_WAYS-1:0] rdata,
+    input uoc_line_t [1:0][WAYS-1:0] rdata,
     input logic out_busy,
     input logic out_done,
     input logic out_load_done,
-    input logic [1:0][3:0] out_set,
-    input ways_t [1:0] out_ways
+    input logic [1:0][SET_W-1:0] out_set,
+    input logic [1:0][WAYS-1:0] out_ways
 );
 
-  localparam int unsigned SETS = 16;
-  localparam int unsigned SET_W = 4;
   localparam int unsigned IDS = 64;
+
+  typedef logic [WAYS-1:0] way_mask_t;
 
   // blocks are numbered in lookup order, so an id comes back only after 64 lookups
   ftq_idx_t lookup_id;
@@ -104,27 +110,27 @@ module nfe_uoc_formal_top
 
   // the unit without its data macros and stream stage, whose outputs are free inputs here
   logic [1:0][SET_W-1:0] lk_set;
-  ways_t [1:0] lk_valid;
-  ways_t [1:0] lk_kill;
-  uoc_tag_t [1:0][UOC_WAYS-1:0] lk_tag;
+  way_mask_t [1:0] lk_valid;
+  way_mask_t [1:0] lk_kill;
+  uoc_tag_t [1:0][WAYS-1:0] lk_tag;
   logic [SET_W-1:0] bc_set;
-  ways_t bc_valid;
-  ways_t bc_used;
+  way_mask_t bc_valid;
+  way_mask_t bc_used;
   logic age;
   logic [SET_W-1:0] age_set;
   logic [SLOT_W-1:0] age_way;
-  uoc_tag_t [UOC_WAYS-1:0] bc_tag;
+  uoc_tag_t [WAYS-1:0] bc_tag;
   logic [4:0] clr_valid;
   logic [4:0][SET_W-1:0] clr_set;
-  ways_t [4:0] clr_ways;
+  way_mask_t [4:0] clr_ways;
   logic wr_valid;
   logic [SET_W-1:0] wr_set;
   logic [SLOT_W-1:0] wr_way;
   uoc_tag_t wr_tag;
   uoc_line_t wr_data;
-  logic [SETS-1:0][UOC_WAYS-1:0] tag_valid;
-  uoc_tag_t [SETS-1:0][UOC_WAYS-1:0] tag_state;
-  ways_t [1:0] rd_en;
+  logic [SETS-1:0][WAYS-1:0] tag_valid;
+  uoc_tag_t [SETS-1:0][WAYS-1:0] tag_state;
+  way_mask_t [1:0] rd_en;
   logic [1:0][DATA_ROW_W-1:0] rd_row;
   logic load;
   ftq_idx_t load_idx;
@@ -134,17 +140,18 @@ module nfe_uoc_formal_top
   logic [BLOCK_UOP_W-1:0] load_count;
   uoc_pick_t [BLOCK_UOPS-1:0] load_pick;
   logic [1:0][SET_W-1:0] load_set;
-  ways_t [1:0] load_ways;
+  way_mask_t [1:0] load_ways;
   logic out_keep;
   logic brec_push;
   uoc_brec_t brec;
-  ways_t lock_ways;
-  ways_t [1:0] data_busy;
+  way_mask_t lock_ways;
+  way_mask_t [1:0] data_busy;
   logic ev_miss;
 
   nfe_uoc_tags #(
       .SETS  (SETS),
-      .CLEARS(5)
+      .CLEARS(5),
+      .WAYS  (WAYS)
   ) u_tags (
       .clk_i(clk_i),
       .rst_i(rst_i),
@@ -176,7 +183,8 @@ module nfe_uoc_formal_top
   );
 
   nfe_uoc_decide #(
-      .SETS(SETS)
+      .SETS(SETS),
+      .WAYS(WAYS)
   ) u_decide (
       .clk_i(clk_i),
       .rst_i(rst_i),
@@ -221,7 +229,8 @@ module nfe_uoc_formal_top
   );
 
   nfe_uoc_build #(
-      .SETS(SETS)
+      .SETS(SETS),
+      .WAYS(WAYS)
   ) u_build (
       .clk_i(clk_i),
       .rst_i(rst_i),
@@ -305,7 +314,7 @@ module nfe_uoc_formal_top
   always_comb begin
     named = 1'b0;
     for (int s = 0; s < SETS; s++) begin
-      for (int w = 0; w < UOC_WAYS; w++) begin
+      for (int w = 0; w < WAYS; w++) begin
         logic [IC_SET_W-1:0] line_set;
         line_set = {tag_state[s][w].vtag[2:0], 3'(s >> 1)};
         if (tag_valid[s][w] && report_q &&
