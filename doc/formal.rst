@@ -31,11 +31,11 @@ Proofs
 
 The k-induction proofs (smtbmc with yices) and the PDR proof (abc pdr) are
 complete, so every property holds in every reachable state, not only to a
-depth. The micro-op cache proof is bounded: its properties hold for the first
-8 cycles after reset only, and a depth of 12 did not finish in 7 minutes. For k-induction, k is the number of steps in both the base case and the
-induction step. Run times are those printed by ``make formal`` with the four
-proofs sharing an 8-core machine, where the whole target took 2 minutes and
-31 seconds. The ``uopq`` time is an exception and is given below the table.
+depth. The micro-op cache proof is bounded, and its properties hold for the
+first 8 cycles after reset only. For k-induction, k is the number of steps in
+both the base case and the induction step. Run times are those printed by
+``make formal`` in the clean-clone run of ``.ci/run`` named in the README,
+where the five proofs share the 8-core machine with lint and elaboration.
 
 .. list-table::
    :header-rows: 1
@@ -82,11 +82,11 @@ proofs sharing an 8-core machine, where the whole target took 2 minutes and
        since its lookup, no valid window naming a reported line, none after
        FENCE.I (the tag array, decisions and build buffer; data macros and
        stream stage left out)
-     - ``UOC_SETS`` 16
+     - ``UOC_SETS`` 16, two ways
      - smtbmc yices, bounded
      - 8 cycles
      - PASS
-     - about 2 min
+     - 58 s
 
 A power-of-two and a non-power-of-two FTQ depth are both proved, because the
 ring pointers wrap at ``FTQ_DEPTH - 1`` rather than at a power of two.
@@ -100,18 +100,16 @@ truncated position would equal the wrapped one. ``FTQ_DEPTH`` is left at 48,
 because the FTQ index has a fixed width of 6 bits and a smaller FTQ depth does
 not shrink the model.
 
-The ``uopq`` time was measured alone with the invocation of ``make formal``,
-run from ``dv/formal``:
+The micro-op cache is proved with 16 sets and two ways, the smallest size at
+which blocks still share sets and compete for ways. Fewer sets are not
+possible, because the line tag holds the window number above its low four
+bits. Every module of the unit takes the way count as the parameter ``WAYS``,
+which defaults to ``UOC_WAYS`` (6), and the formal testbench sets it to 2.
 
-.. code-block:: sh
-
-   TMPDIR=/tmp TERM=xterm timeout 540 sby -f -d ../../build/formal/uopq uopq.sby
-
-Reading and elaboration took 4.8 s, model preparation 2.9 s and the
-induction step 19 s, 27 s in all, with a load average of about 6 from other
-jobs on the 8-core machine. Before the change the same command took 108 s at
-the build size. In a full ``make formal`` run at a load average near 30 the
-proof took 47 s.
+Run alone with the command of ``make formal``, the queue proof took 108
+seconds at the build size and the micro-op cache proof 98 seconds at six ways.
+The smaller sizes keep both well inside the 540-second limit when CI loads the
+machine.
 
 Properties
 ----------
@@ -271,9 +269,12 @@ are counted from the reset cycle, which is cycle 0.
 Not proved
 ----------
 
-- Micro-op cache inclusion is proved for 8 cycles after reset only, without
-  the data macros and the stream stage. Its protocol is also model-checked in
-  Murphi, as described in the chapter Micro-op cache inclusion.
+- Micro-op cache inclusion is proved for 8 cycles after reset only, at two
+  ways and without the data macros and the stream stage. The first line write
+  is reachable in cycle 6, so the bound covers a report in the write cycle but
+  not the removal of a line that is already valid. Its protocol is also
+  model-checked in Murphi, as described in the chapter Micro-op cache
+  inclusion.
 - FTQ entry contents and read ports (start, prediction, metadata, snapshot and
   the s1 bypass) are left to simulation. Only the pointers are proved.
 - The FTQ is proved at depths 16 and 20, not at the build size of 48 or at 64.
