@@ -144,7 +144,10 @@ The line numbers of the other rows follow the merged RTL. Rows 32, 33, 39 and
 40 moved in ``nfe_uoc_build.sv`` when the build stage learned to write one
 block while collecting the next and to decline writes into an overfilled set.
 Their lines were followed through each change of the file, and the text of each
-is unchanged. Rows 1 and 2 hold
+is unchanged. Rows 31 to 37, 40 and 42 moved again when the micro-op cache
+modules took the way count as a parameter, and row 39's line now names
+``WAYS`` where it named ``UOC_WAYS``, which the old and new text of the row
+follow. Rows 1 and 2 hold
 text that now occurs on three lines of ``nfe_align.sv`` each, and their
 lines were followed through the diff of the file rather than by a search.
 
@@ -171,8 +174,12 @@ survived        every test passes
 build error     the copy does not build, which is no kill
 line gone       the line no longer holds the old text, which is no kill
 timeout         a test runs past ``MUTANT_TIMEOUT`` seconds of wall clock,
-                which is no kill
+                which is no kill. A unit bench is built before its run is
+                timed, so the limit covers the run alone
 =============== =========================================================
+
+Once a row is decided, the builds of its copy are removed and its logs stay,
+so the disk holds at most ``MUTANT_JOBS`` builds at a time.
 
 The script prints one line per mutant and then
 ``N killed, N survived, N not run``. It exits non-zero when a mutant was not

@@ -172,5 +172,9 @@ runs, none of which fails a test:
 | Spike turns an NA4 write into NAPOT at 4 KiB granularity, so no harness run shows the design an NA4 entry | the NA4-reads-as-OFF rule rests on the directed PMP bench |
 | after a fault micro-op, no directed test shows that a younger block already decided as a hit stays out of the queue | the hold in `nfe_align` rests on random programs with illegal instructions |
 | the pipeline Murphi model folds align and the two decode stages into two stages | see `doc/inclusion.rst` |
-| the FTQ proofs run at depths 16 and 20 only, the queue proof carries one payload bit, and the micro-op cache proof is bounded at 8 cycles without the data macros and stream stage | see `doc/formal.rst` |
+| the FTQ proofs run at depths 16 and 20 only, the queue proof runs at a depth of 14 and carries one payload bit, and the micro-op cache proof runs at two ways and is bounded at 8 cycles without the data macros and stream stage | the first line write is reachable in cycle 6, so the bound never reaches the removal of a line that was already valid; see `doc/formal.rst` |
+| the round-robin victim search of `nfe_uoc_build` adds the pointer and the step in the 3-bit way index, which overflows at five and six ways | with the pointer at 3 to 5, some ways are never searched, so a line write can be declined while a usable way is free; found by reading the logic, not by a failing test, and not fixed here because the default design was kept equivalent. The sum needs one more bit |
+| Verilator warns of a width mismatch in `nfe_uoc_build` at two to four ways | only the formal size uses fewer than six ways, and `make lint` covers the shipped builds only |
+| a test that blocks without spinning (a harness stuck in a call, a bench waiting without its own cycle limit) has no limit of its own in `make test` | it would hold CI until the run's overall time limit, which fails it |
+| the `ftq-smoke` bench of the mutant table takes Verilator's default seed | its runs repeat only while that default stays fixed |
 | mutants 4 and 28 are waived by reasoning, without an eqy proof | see `doc/mutants.rst` |
