@@ -55,28 +55,28 @@ where the five proofs share the 8-core machine with lint and elaboration.
      - smtbmc yices, k-induction
      - unbounded (k = 4)
      - PASS
-     - 49 s
+     - 25 s
    * - ``ftq20``
      - as ``ftq16``
      - ``FTQ_DEPTH`` 20
      - smtbmc yices, k-induction
      - unbounded (k = 4)
      - PASS
-     - 66 s
+     - 44 s
    * - ``ctrl``
      - training write latency and block, redirect arbitration, halted level
      - package sizes
      - abc pdr
      - unbounded
      - PASS
-     - 9 s
+     - 5 s
    * - ``uopq``
      - occupancy, admission order, presentation, followed micro-op
      - ``DEPTH`` 14
      - smtbmc yices, k-induction
      - unbounded (k = 4)
      - PASS
-     - 27 s
+     - 41 s
    * - ``uoc``
      - micro-op cache inclusion: no hit on a window whose line was reported
        since its lookup, no valid window naming a reported line, none after
@@ -86,7 +86,7 @@ where the five proofs share the 8-core machine with lint and elaboration.
      - smtbmc yices, bounded
      - 8 cycles
      - PASS
-     - 58 s
+     - 59 s
 
 A power-of-two and a non-power-of-two FTQ depth are both proved, because the
 ring pointers wrap at ``FTQ_DEPTH - 1`` rather than at a power of two.
