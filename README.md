@@ -73,7 +73,9 @@ No verdict depends on the machine's load. The harness stops a run at its own
 cycle limit, and `dv/run_tests.sh` also limits each harness run to 900 seconds
 of processor time (`CPU_LIMIT`). The only wall-clock limits are those of a
 proof (540 s in `make formal`) and of a mutant's test run (`MUTANT_TIMEOUT`,
-1,200 s, with the build timed apart), and both runs are far shorter.
+1,200 s, with the build timed apart). In the clean-clone run named among
+the known issues the longest proof took 59 s, the longest harness run
+110 s and the longest mutant row 1,111 s with its build.
 
 | command | what it does |
 | --- | --- |
@@ -122,7 +124,7 @@ high and no mispredict.
 | branch MPKI, switch dispatch and function-table calls | result only | 43.2, mostly indirect calls of which half are random | `--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70` |
 | micro-ops per cycle, calltree | result only | 0.97 | calltree |
 | lookups replayed by a training write | result only | 3 of 149 writes (uoc_half), 303 of 2,119 (calltree) | same lines |
-| line and branch coverage of the RTL | 90% | 97.9% of lines and 96.5% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
+| line and branch coverage of the RTL | 90% | 98.0% of lines and 96.5% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
 | synthesis at the slow corner, 2.5 ns, before the micro-op cache and the tagged tables were merged | no negative slack | worst setup slack -340.3 ps (from `satp_i` through the ITLB match into the I-cache PLRU state), 1,053,512 cells, 171,343 um2, 32 macros; the first attempt gave -1207.4 ps on the s1 override through the FTQ bypass into nfe_align and the I-cache output queue, which was then cut | `make synth` |
 
 Prediction bubbles are counted by the harness from the observation points:
@@ -144,7 +146,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | synthesis misses 400 MHz at the slow corner after two attempts (best -340.3 ps) | the remaining path runs from `satp_i`, which carries a 40% input delay, through the ASID match of the ITLB into the I-cache; registering satp's ASID and mode in nfe_itlb would remove it. The ITLB answer has been registered since, but the merged design (with the micro-op cache and the tagged tables) has not completed synthesis, so its timing is not known. `make synth` maps nfe_icache and nfe_uopq without ABC's choice computation, which did not finish on them, and the design has about a million cells, mostly flop arrays behind wide multiplexers |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | three of the 52 mutant rows survive without a killing test or a proof (rows 33, 39 and 49) | row 33 (a reset value never read) and row 49 (extra BTB macro reads whose data is never used) are believed equivalent, but their miters did not finish; row 39 (a stuck replacement pointer in the micro-op cache) no longer lowers the hit rate below its test's threshold since the victim choice changed, and needs a test of the replacement order. `make mutants` reports them as known survivors; any other survivor fails it |
-| the whole CI run took 48 minutes, against an aim of 30 | measured on a machine shared with a synthesis run and other builds, before the soak runs were moved out of CI and the proofs were run beside the tests; the mutant rows alone take about 110 minutes of single-job time |
+| the whole CI run took 86.2 minutes (5,175 s), against an aim of 30 | measured by `.ci/run` on a clean clone of this release, before its last edits of documentation, with an empty HOME on the otherwise idle 8-core machine, which ended with 226 passed, 0 failed. The proofs, lint and elaboration ended by minute 4, the build by minute 10, the tests and sweeps by minute 27 and coverage by minute 39, and the mutant rows took the rest. The unit benches of `make test` run one after another, the sweeps build six harnesses at once with four jobs each, and the mutant rows build their tests with one job each, so most of the time goes to builds |
 | `--random 20000 --seed 502 --resolve 60:120 --ready 90` fails its ITLB-miss event check in the `UOC_SETS` 16 and `FTQ_DEPTH` 16 and 64 builds | the event was high for 2 cycles of a walk of 6, where the harness expects at least the walk's length less one; not analysed, listed as a failing run |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
@@ -175,6 +177,6 @@ runs, none of which fails a test:
 | the FTQ proofs run at depths 16 and 20 only, the queue proof runs at a depth of 14 and carries one payload bit, and the micro-op cache proof runs at two ways and is bounded at 8 cycles without the data macros and stream stage | the first line write is reachable in cycle 6, so the bound never reaches the removal of a line that was already valid; see `doc/formal.rst` |
 | the round-robin victim search of `nfe_uoc_build` adds the pointer and the step in the 3-bit way index, which overflows at five and six ways | with the pointer at 3 to 5, some ways are never searched, so a line write can be declined while a usable way is free; found by reading the logic, not by a failing test, and not fixed here because the default design was kept equivalent. The sum needs one more bit |
 | Verilator warns of a width mismatch in `nfe_uoc_build` at two to four ways | only the formal size uses fewer than six ways, and `make lint` covers the shipped builds only |
-| a test that blocks without spinning (a harness stuck in a call, a bench waiting without its own cycle limit) has no limit of its own in `make test` | it would hold CI until the run's overall time limit, which fails it |
+| a unit bench of `make test` has no time limit of its own, and a harness run blocked in a call does not use processor time | it would hold CI until the run's overall time limit, which fails it |
 | the `ftq-smoke` bench of the mutant table takes Verilator's default seed | its runs repeat only while that default stays fixed |
 | mutants 4 and 28 are waived by reasoning, without an eqy proof | see `doc/mutants.rst` |
