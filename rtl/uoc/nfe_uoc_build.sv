@@ -390,14 +390,15 @@ module nfe_uoc_build
   // victim: an unlocked way outside the chain being appended, invalid ones first, and never a
   // line streamed since it was written or last aged; when every usable line is in use the
   // write is declined and one line is aged, so a set that a loop overfills keeps most of it
+  localparam int unsigned WAY_W = $clog2(WAYS);
   logic bank;
   way_mask_t usable;
   way_mask_t replaceable;
   way_mask_t ready_ways;
   way_mask_t preferred;
   logic victim_found;
-  logic [SLOT_W-1:0] victim;
-  logic [SLOT_W-1:0] oldest;
+  logic [WAY_W-1:0] victim;
+  logic [WAY_W-1:0] oldest;
 
   assign bank = window[0];
   assign usable = ~lock_ways_i & ~(append ? chain : '0);
@@ -409,25 +410,24 @@ module nfe_uoc_build
     victim_found = 1'b0;
     victim = '0;
     for (int i = WAYS - 1; i >= 0; i--) begin
-      logic [SLOT_W-1:0] way;
-      way = (rr_q + SLOT_W'(i) >= SLOT_W'(WAYS)) ? rr_q + SLOT_W'(i) - SLOT_W'(WAYS) :
-          rr_q + SLOT_W'(i);
+      logic [WAY_W-1:0] way;
+      way = WAY_W'((rr_q >= SLOT_W'(WAYS - i)) ? rr_q - SLOT_W'(WAYS - i) : rr_q + SLOT_W'(i));
       if (ready_ways[way]) begin
         victim_found = 1'b1;
         victim = way;
       end
     end
     for (int i = WAYS - 1; i >= 0; i--) begin
-      if (preferred[i]) victim = SLOT_W'(i);
+      if (preferred[i]) victim = WAY_W'(i);
     end
   end
 
+  // both searches compare rr_q with WAYS - i, because rr_q + i can overflow SLOT_W bits
   always_comb begin
     oldest = '0;
     for (int i = WAYS - 1; i >= 0; i--) begin
-      logic [SLOT_W-1:0] way;
-      way = (rr_q + SLOT_W'(i) >= SLOT_W'(WAYS)) ? rr_q + SLOT_W'(i) - SLOT_W'(WAYS) :
-          rr_q + SLOT_W'(i);
+      logic [WAY_W-1:0] way;
+      way = WAY_W'((rr_q >= SLOT_W'(WAYS - i)) ? rr_q - SLOT_W'(WAYS - i) : rr_q + SLOT_W'(i));
       if (usable[way]) oldest = way;
     end
   end
@@ -447,11 +447,11 @@ module nfe_uoc_build
 
   assign age_o = busy_q && !part_done && !nothing && give_up && (usable != '0) && !flush;
   assign age_set_o = set;
-  assign age_way_o = oldest;
+  assign age_way_o = SLOT_W'(oldest);
 
   assign wr_valid_o = write;
   assign wr_set_o = set;
-  assign wr_way_o = victim;
+  assign wr_way_o = SLOT_W'(victim);
   assign wr_tag_o = line_tag;
   assign wr_data_o = line_data;
 

@@ -111,15 +111,15 @@ high and no mispredict.
 | --- | --- | --- | --- |
 | sustained micro-ops per cycle, 8-instruction blocks, always ready | 5.4 | 5.99 | `--elf sw/bb8.elf --seed 1 --ready 100 --expect-delivery 5.4` |
 | sustained micro-ops per cycle, taken branch every 4 instructions | 3.7 | 3.99 | `--elf sw/bb4.elf --seed 1 --ready 100 --expect-delivery 3.7` |
-| sustained micro-ops per cycle, 128 taken blocks of 4 and of 8 instructions | 3.7, 5.4 | 3.99, 5.39 | `--elf sw/bb4_128.elf --seed 1 --ready 100 --upc-target 3.7`, `sw/bb8_128.elf` likewise |
-| sustained micro-ops per cycle, 200 and 576 taken blocks of 4 instructions | 3.7 | 3.96, 3.55 | `sw/bb4_200.elf`, `sw/bb4_576.elf` with `--seed 1 --ready 100` |
+| sustained micro-ops per cycle, 128 taken blocks of 4 and of 8 instructions | 3.7, 5.4 | 3.99, 4.55 | `--elf sw/bb4_128.elf --seed 1 --ready 100 --upc-target 3.7`, `sw/bb8_128.elf` likewise |
+| sustained micro-ops per cycle, 200 and 576 taken blocks of 4 instructions | 3.7 | 3.96, 3.27 | `sw/bb4_200.elf`, `sw/bb4_576.elf` with `--seed 1 --ready 100` |
 | micro-ops per cycle, 128 blocks of 4 with one mispredicted branch per iteration | result only | 2.90 | `--elf sw/bb4_128_mispredict.elf --seed 1 --ready 100 --expect-hit-latency 5` |
 | prediction bubbles per taken block predicted by the micro-BTB | 0 | 0 (max 0) on every run | all runs, e.g. `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | prediction bubbles per taken block predicted by the main BTB only, direction from TAGE or not | at most 1 | 1.0 (max 1) on every run | same |
 | successor-table hits | result only | 15,206 (bb4_128), 18,474 (bb4_576), 6,617 (succ_chain) | the kernel lines above and `--elf obj/cases/succ_chain.elf --seed 1 --ready 100` |
 | redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 699 of calltree); worst 9 in `--random 20000 --seed 5` | bb4_128_mispredict line above, calltree |
 | redirect to first micro-op, I-cache and decoder, line present | 8 cycles | 7 (calltree min and most often) | calltree |
-| micro-op cache hit rate, footprint half the capacity | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass); 93.41% and 93.52% with random entry offsets and 8- and 4-instruction blocks | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf` |
+| micro-op cache hit rate, footprint half the capacity | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass); 93.41% and 92.16% with random entry offsets and 8- and 4-instruction blocks | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf` |
 | branch MPKI, calltree | result only | 22.4 (39.7 with the bimodal base alone) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | branch MPKI, switch dispatch and function-table calls | result only | 43.2, mostly indirect calls of which half are random | `--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70` |
 | micro-ops per cycle, calltree | result only | 0.97 | calltree |
@@ -140,8 +140,8 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 
 | issue | reason |
 | --- | --- |
-| micro-op cache hit rate 93.41% and 93.52% on the half-capacity kernels with random entry offsets (target 95%) | sets that the loop overfills, and a footprint of 4-instruction blocks that needs more lines than the cache has while a line holds micro-ops of one window only; listed as failing runs |
-| sustained delivery of 3.55 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 5.39 on 128 blocks of 8 with gaps (targets 3.7 and 5.4) | the micro-op cache holds 63% and 71% of those loops, for the same line-packing reason |
+| micro-op cache hit rate 93.41% and 92.16% on the half-capacity kernels with random entry offsets (target 95%) | sets that the loop overfills, and a footprint of 4-instruction blocks that needs more lines than the cache has while a line holds micro-ops of one window only; listed as failing runs |
+| sustained delivery of 3.27 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.55 on 128 blocks of 8 with gaps (targets 3.7 and 5.4) | the micro-op cache holds 44% and 50% of those loops, which need more lines than it has. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
 | redirect latency on a micro-op cache hit reaches 7 to 9 cycles in some random runs (target 5) | not analysed; every redirect of the delivery and calltree runs takes 5 |
 | synthesis misses 400 MHz at the slow corner after two attempts (best -340.3 ps) | the remaining path runs from `satp_i`, which carries a 40% input delay, through the ASID match of the ITLB into the I-cache; registering satp's ASID and mode in nfe_itlb would remove it. The ITLB answer has been registered since, but the merged design (with the micro-op cache and the tagged tables) has not completed synthesis, so its timing is not known. `make synth` maps nfe_icache and nfe_uopq without ABC's choice computation, which did not finish on them, and the design has about a million cells, mostly flop arrays behind wide multiplexers |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
@@ -175,8 +175,6 @@ runs, none of which fails a test:
 | after a fault micro-op, no directed test shows that a younger block already decided as a hit stays out of the queue | the hold in `nfe_align` rests on random programs with illegal instructions |
 | the pipeline Murphi model folds align and the two decode stages into two stages | see `doc/inclusion.rst` |
 | the FTQ proofs run at depths 16 and 20 only, the queue proof runs at a depth of 14 and carries one payload bit, and the micro-op cache proof runs at two ways and is bounded at 8 cycles without the data macros and stream stage | the first line write is reachable in cycle 6, so the bound never reaches the removal of a line that was already valid; see `doc/formal.rst` |
-| the round-robin victim search of `nfe_uoc_build` adds the pointer and the step in the 3-bit way index, which overflows at five and six ways | with the pointer at 3 to 5, some ways are never searched, so a line write can be declined while a usable way is free; found by reading the logic, not by a failing test, and not fixed here because the default design was kept equivalent. The sum needs one more bit |
-| Verilator warns of a width mismatch in `nfe_uoc_build` at two to four ways | only the formal size uses fewer than six ways, and `make lint` covers the shipped builds only |
 | a unit bench of `make test` has no time limit of its own, and a harness run blocked in a call does not use processor time | it would hold CI until the run's overall time limit, which fails it |
 | the `ftq-smoke` bench of the mutant table takes Verilator's default seed | its runs repeat only while that default stays fixed |
 | mutants 4 and 28 are waived by reasoning, without an eqy proof | see `doc/mutants.rst` |
