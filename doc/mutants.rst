@@ -119,6 +119,8 @@ test                                      testbench
 ``decode-smoke``                          ``dv/tb/decode_smoke``, seeds 1 to 3
 ``tb-ftq``, ``tb-icache``, ``tb-decode``  the make targets of the same name
 ``tb-uoc``, ``tb-succ``                   the make targets of the same name
+``tb-uoc-replace``                        the replacement order cases of ``dv/tb/uoc``
+                                          at 64 sets
 ``case NAME``                             directed testbench ``dv/tb/directed/NAME.sv``
 ``harness ARGS``                          top-level harness run ``obj/nfe_harness ARGS``
 ========================================= ==========================================
@@ -312,10 +314,61 @@ Row 39 is no longer killed. The victim choice now prefers an invalid way, a
 chain line and a line not streamed since it was written, and falls back to
 the round-robin order only among the rest, so a round-robin pointer stuck at
 way 0 keeps the hit rate of ``sw/uoc_half.elf`` above 95 percent. ``tb-uoc``
-(``MUTANT_TEST=tb-uoc``, 178 seconds) does not kill it either. The row is
-marked ``survived`` and needs a new test that checks the way of each write
-against the round-robin order. The counts of the results table above are those of
-the full run, before row 41 was removed and row 39 survived.
+(``MUTANT_TEST=tb-uoc``, 178 seconds) does not kill it either. The counts of
+the results table above are those of the full run, before row 41 was removed
+and row 39 survived.
+
+Two directed cases of the micro-op cache testbench now check the replacement
+order at the ports of ``nfe_uoc``. ``make tb-uoc-replace`` builds the
+testbench at 64 sets and runs only these cases in 6 seconds, and ``make
+test`` runs the target at 64 and 16 sets. ``make tb-uoc`` runs the
+round-robin case at both sizes with the other directed cases. The windows lie
+4 KiB apart, so they share one set at every size, and each block fills exactly
+one line.
+
+=========================== ====================================================
+case                        sequence and expected result
+=========================== ====================================================
+``uoc_replace_round_robin`` Six windows fill the set, then six new windows are
+                            built one at a time and never streamed. Every new
+                            window must hit and every first window must miss.
+``uoc_replace_aging``       After the same fill the six new lines are streamed.
+                            For k from 1 to 6, one further window is declined
+                            k times, each aged line but the last is streamed
+                            again, and one more window is built. That window
+                            must hit, the k-th new window alone must miss, and
+                            the declined window must never hit.
+=========================== ====================================================
+
+Each step of the aging case starts from FENCE.I, and neither case depends on
+where the pointer stands before the fill. The rows of ``nfe_uoc_build.sv``
+were run against the new target with ``MUTANT_TEST=tb-uoc-replace
+MUTANT_JOBS=1 MUTANT_THREADS=3``. The times include the build of one size.
+
+=== ======= =====================================================================
+id  seconds result
+=== ======= =====================================================================
+32  146     killed, both cases fail
+33  143     only ``uoc_replace_aging`` fails, at the same block as on the
+            unchanged design, so this is no kill
+39  131     killed, both cases fail
+40  171     killed, both cases fail
+=== ======= =====================================================================
+
+With ``TB_UOC_REPLACE_CASES=uoc_replace_round_robin`` added to the test, row
+39 is killed by the round-robin case alone in 140 seconds. The first new
+window already misses (cycle 531), since with the pointer held at way 0 the
+new lines keep taking one way.
+
+On the unchanged design ``uoc_replace_round_robin`` passes at both sizes.
+``uoc_replace_aging`` fails at both sizes for k of 2, 3, 5 and 6. In those
+steps the last window is never written although one way is unused, because
+the victim search overflows its way index at six ways (see the known issues of
+the README). The testbench trace shows that the steps which pass are those in
+which the pointer stands at 1 or 2 for that write, and both cases pass in a
+scratch copy of the testbench built at four ways, which is not kept. Row 39
+therefore keeps its harness test and stays ``survived`` until the search is fixed, and
+``tb-uoc-replace`` is listed in ``dv/tests/known_failing.txt`` until then.
 
 Equivalence proofs
 ------------------

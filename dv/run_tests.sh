@@ -18,6 +18,8 @@ mkdir -p "$runs"
     for unit in tb-ftq tb-icache tb-decode tb-uoc tb-prim tb-bpu tb-sklansky tb-directed tb-succ pred-model-tests; do
       printf '%s\tmake --no-print-directory -s %s BUILD=%s\n' "$unit" "$unit" "$build"
     done
+    # after tb-uoc, whose two sizes it reuses
+    printf 'tb-uoc-replace\tmake --no-print-directory -s tb-uoc-replace BUILD=%s TB_UOC_REPLACE_SETS="64 16"\n' "$build"
     lists=dv/tests/cases/top_runs.txt
   elif [ "$scope" = soak ]; then
     lists=dv/tests/cases/soak_runs.txt

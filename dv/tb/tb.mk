@@ -21,7 +21,9 @@ TB_UOC_CASES ?= uoc_incl_cross_line_evict uoc_incl_cross_line_build_drop uoc_bui
   uoc_build_report_in_read_cycle uoc_incl_build_parity_drop uoc_build_report_while_tail_waits \
   uoc_incl_fence_i_during_build uoc_incl_sfence_during_build uoc_fence_drops_build_buffer \
   uoc_incl_sfence_page_other_line uoc_incl_page_cross_window uoc_fused_pair_block_end \
-  uoc_build_report_meets_write
+  uoc_build_report_meets_write uoc_replace_round_robin
+TB_UOC_REPLACE_SETS ?= 64
+TB_UOC_REPLACE_CASES ?= uoc_replace_round_robin uoc_replace_aging
 
 TB_FTQ_SRC = $(TB_BASE) $(call TB_LIST,rtl/common.f) $(call TB_LIST,rtl/ftq.f) rtl/ftq.f \
   dv/checkers/nfe_ftq_chk.sv dv/tb/ftq/tb_ftq.sv dv/tb/tb.mk
@@ -157,8 +159,8 @@ tb-succ: $(TB_BUILD)/succ/obj/tb_succ
 	@$(call tb_summary,$(TB_BUILD)/succ/run_*.log,tb-succ)
 
 # micro-op cache: random traffic with invalidations, fences, resets and parity flips, a warm
-# random program, a loop of taken blocks whose hit rate must reach 70 percent, and the
-# counterexamples of the inclusion models as directed cases
+# random program, a loop of taken blocks whose hit rate must reach 70 percent, the
+# counterexamples of the inclusion models as directed cases, and the replacement order cases
 TB_UOC_SRC = $(TB_BASE) $(call TB_LIST,rtl/common.f) $(call TB_LIST,rtl/uoc.f) rtl/uoc.f \
   dv/checkers/nfe_uoc_chk.sv dv/tb/uoc/tb_uoc.sv dv/tb/tb.mk
 
@@ -187,10 +189,23 @@ tb-uoc: $(foreach sets,$(TB_UOC_SETS),$(TB_BUILD)/uoc/sets$(sets)/tb_uoc)
 	done
 	@$(call tb_summary,$(TB_BUILD)/uoc/run_*.log,tb-uoc)
 
+# the replacement order cases alone, at one size unless told otherwise, for the mutant runner
+.PHONY: tb-uoc-replace
+
+tb-uoc-replace: $(foreach sets,$(TB_UOC_REPLACE_SETS),$(TB_BUILD)/uoc/sets$(sets)/tb_uoc)
+	@rm -f $(TB_BUILD)/uoc/replace_*.log
+	@for sets in $(TB_UOC_REPLACE_SETS); do \
+	  for case in $(TB_UOC_REPLACE_CASES); do \
+	    $(TB_BUILD)/uoc/sets$$sets/tb_uoc +seed=1 +mode=$$case > $(TB_BUILD)/uoc/replace_sets$${sets}_$$case.log 2>&1; \
+	  done; \
+	done
+	@$(call tb_summary,$(TB_BUILD)/uoc/replace_*.log,tb-uoc-replace)
+
 # the benches alone, so that a mutant run times its test apart from the build
-.PHONY: tb-build-icache tb-build-decode tb-build-succ tb-build-uoc
+.PHONY: tb-build-icache tb-build-decode tb-build-succ tb-build-uoc tb-build-uoc-replace
 
 tb-build-icache: $(TB_BUILD)/icache/obj/tb_icache
 tb-build-decode: $(TB_BUILD)/decode/obj/tb_decode
 tb-build-succ: $(TB_BUILD)/succ/obj/tb_succ
 tb-build-uoc: $(foreach sets,$(TB_UOC_SETS),$(TB_BUILD)/uoc/sets$(sets)/tb_uoc)
+tb-build-uoc-replace: $(foreach sets,$(TB_UOC_REPLACE_SETS),$(TB_BUILD)/uoc/sets$(sets)/tb_uoc)

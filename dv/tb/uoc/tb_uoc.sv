@@ -1127,6 +1127,34 @@ module tb_uoc
     tick(1);
   endtask
 
+  // replacement order
+  // windows 4 KiB apart fall in micro-op cache set 0 at every size and alias one plain physical
+  // line, so a block of six RVC parcels from a window start fills exactly one line
+  localparam int unsigned UOC_WAYS = 6;
+
+  function automatic longint unsigned replace_va(int unsigned window);
+    return 64'h2000 + 64'h1000 * longint'(window);
+  endfunction
+
+  task automatic replace_block(int unsigned window, int unsigned want);
+    run_block(replace_va(window), 5, want);
+  endtask
+
+  // fence.i clears every valid bit. The fence may regenerate a line of the region, so the plain
+  // fill is written again once the fence has been stepped.
+  task automatic replace_clear();
+    force_fence = 1;
+    tick(3);
+    fill_plain(64'h1f00, 64'h2100);
+  endtask
+
+  // old windows 0 to 5 take the invalid ways, then new windows 6 to 11 are built once each and
+  // never streamed, so new window 6 + i takes the i-th way in turn after the pointer
+  task automatic replace_fill_twice();
+    for (int i = 0; i < UOC_WAYS; i++) replace_block(i, 2);
+    for (int i = 0; i < UOC_WAYS; i++) replace_block(UOC_WAYS + i, 2);
+  endtask
+
   bit force_redirect;
   bit force_evict;
   longint unsigned force_evict_line;
@@ -1230,6 +1258,34 @@ module tb_uoc
         force_evict_line = translate(64'h1f00) >> 6;
         tick(40);
         run_block(64'h1f00, 15, 2);
+      end
+      "uoc_replace_round_robin": begin
+        // every new window hits and every old one misses, as no way was taken twice
+        replace_fill_twice();
+        for (int i = 0; i < UOC_WAYS; i++) replace_block(UOC_WAYS + i, 1);
+        for (int i = 0; i < UOC_WAYS; i++) replace_block(i, 2);
+      end
+      "uoc_replace_aging": begin
+        // once the six new lines are streamed every way is used and the pointer is back at the
+        // way of window 6. Window 12 is declined k times, which ages the ways of windows 6 to
+        // 5 + k in turn, and every aged line but the last is streamed again. Window 13 must
+        // then displace window 5 + k alone, and window 12 must never be written.
+        for (int k = 1; k <= UOC_WAYS; k++) begin
+          $display("tb_uoc replace aging after %0d declined writes", k);
+          replace_clear();
+          replace_fill_twice();
+          for (int i = 0; i < UOC_WAYS; i++) replace_block(UOC_WAYS + i, 1);
+          for (int j = 0; j < k; j++) begin
+            replace_block(2 * UOC_WAYS, 2);
+            if (j < k - 1) replace_block(UOC_WAYS + j, 1);
+          end
+          replace_block(2 * UOC_WAYS + 1, 2);
+          replace_block(2 * UOC_WAYS + 1, 1);
+          for (int i = 0; i < UOC_WAYS; i++) if (i != k - 1) replace_block(UOC_WAYS + i, 1);
+          // misses last, because the build of a missing block may take a way
+          replace_block(UOC_WAYS + k - 1, 2);
+          replace_block(2 * UOC_WAYS, 2);
+        end
       end
       default: fail($sformatf("no scenario %s", name));
     endcase
@@ -1396,10 +1452,11 @@ module tb_uoc
           scenario_done = 1;
         end
         begin
-          for (cycle = 0; !scenario_done && cycle < 5000; cycle++) begin
+          for (cycle = 0; !scenario_done && cycle < 20000; cycle++) begin
             step();
             @(negedge clk);
           end
+          if (!scenario_done) fail("scenario still running at the cycle limit");
         end
       join
       if (checks == 0) fail("no expectation checked");
