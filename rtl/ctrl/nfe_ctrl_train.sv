@@ -322,6 +322,7 @@ module nfe_ctrl_train
       mispredicted = direction != ((|provider) ? provider_pred : outcome_q.meta.bim_ctr[slot][1]);
 
       // lowest free table above the provider
+      free = '0;
       for (int t = 0; t < int'(TAGE_TABLES); t++) begin
         free[t] = candidate[t] && (!outcome_q.meta.tage[t].slot[slot].v
             || (outcome_q.meta.tage[t].slot[slot].u == '0));
