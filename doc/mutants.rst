@@ -328,7 +328,8 @@ SymbiYosys on ``equiv/<ID>.sby``. The formal top instantiates the original and
 the mutated module on the same inputs and asserts that every output is equal
 in every cycle. Both copies start from one arbitrary state, and the first
 cycle is held in reset. Only an unbounded result (k-induction or PDR) counts
-as a proof.
+as a proof. The module line of the file may carry a parameter list, as in
+``module nfe_bpu #(``, and only the name is changed.
 
 The miter of row 33 (``nfe_uoc_build_equiv_top.sv``, SETS of 64) adds two
 assertions on the paired state, so that the induction closes: every register
@@ -337,9 +338,76 @@ while ``open_q`` is set. The interface signals are driven from ports of the
 formal top, because interface signals that are left undriven become separate
 free inputs of each copy.
 
+Rows 4 and 28 differ from the design only for BTB contents that training
+never writes, so each miter assumes a property of those contents at the
+input where the mutated logic reads them. The assumption holds from the
+second cycle on, since the first is the reset cycle that starts from an
+arbitrary state. Each assumption is asserted in the same form by a bound
+checker, so every simulation that loads the checker tests it. It is not
+proved, because that would take an invariant over every way and set of the
+BTB macros and over the metadata that the FTQ holds.
+
+======== ==================== ============================================ ==================================
+id       miter                assumption                                   checker assertion
+======== ==================== ============================================ ==================================
+4        ``4.sby``, ports of  when training takes an entry that hit in the ``nfe_ctrl_chk``
+         ``nfe_ctrl_train``   BTB, the two valid slots of its metadata     ``a_hit_slot_ends_differ``, at the
+                              entry end at different offsets               training port of ``nfe_ctrl``
+28       ``28.sby``, ports of while s1 holds a block and the BTB hits, a   ``nfe_bpu_chk``
+         ``nfe_bpu``          valid slot of the entry ends below           ``a_hit_slots_in_limit``
+                              ``block_limit`` of the s1 start
+======== ==================== ============================================ ==================================
+
+``nfe_bpu_chk`` also asserts the property of row 4 on the entry that hits in
+s1 (``a_hit_slot_ends_differ``), where the FTQ metadata is taken from.
+
+Both miters compare the enables of every output in every cycle and the
+address and data fields only while their enable is set, since the receiving
+unit reads them only then. For row 4 these are the BTB, bimodal, tagged and
+indirect writes, per slot where the write enable is per slot. For row 28
+they are ``s1_pred`` and ``s1_meta``, which the FTQ and the successor table
+read only with ``s1_wr``. The stage 3 registers of ``nfe_ctrl_train`` load
+in the reset cycle from whatever ``outcome_q`` holds, so without this rule
+the two copies differ there with no write enabled.
+
+The miter of row 28 replaces ``nfe_btb``, ``nfe_tage``, ``nfe_ras_ind``,
+``nfe_ubtb``, ``nfe_succ`` and ``nfe_tage_hist`` by the empty modules of
+``nfe_bpu_equiv_stubs.sv``. The outputs of each are free in every cycle and
+assumed equal in the two copies, and the miter asserts that their inputs are
+equal, so the first cycle in which the copies would feed a unit differently
+fails the proof. Four data inputs are compared only with their enable, as
+the units read them only then: the micro-BTB write fields with ``wr_i``, the
+override update of ``nfe_tage_hist`` with ``override_i``, the return-stack
+push address with ``push_i`` and the successor hint with ``override_i``. The
+proof therefore holds for any contents of the arrays that meet the
+assumption, and it does not depend on their sizes. ``in_limit`` of ``s1_q``
+is the one register that differs between the copies, so the miter asserts
+that either both copies hold the same mask or each holds its own compare
+with the stored limit, and that the stored limit is ``block_limit`` of the
+stored start.
+
+Undefined bits of the netlist are set to 0 in both copies before the proof.
+Free values would differ between the copies and fail the miter wherever the
+design itself reads an undefined bit, and ``nfe_ctrl_train`` does so (see
+the known issues of the README). In the row 28 miter this is done after the
+outputs of the empty modules have been made free.
+
 === ====================================================================
 id  result
 === ====================================================================
+4   Proved by k-induction at depth 3 with ``smtbmc yices`` in 25 seconds
+    on a lightly loaded machine, and in 52 to 90 seconds beside a harness
+    build. Without the assumption the base case fails at step 4. A
+    different fault on the same line (``>=`` to ``<=``) fails the base case
+    at step 4, at depth 5.
+28  Proved by k-induction at depth 2 with ``smtbmc yices`` in 32 seconds
+    on a lightly loaded machine, and in 66 seconds beside a harness build.
+    Without the assumption the base case fails at depth 6 in the first
+    cycle with a block in s1. Its start lies 16 bytes before a page end, so
+    its limit is 8 parcels, and the entry that hits has a slot ending at
+    parcel 8. A fault in the compare of a slot end with ``ft`` (line 376,
+    ``<`` to ``<=``) fails the base case at depth 4 in the reset cycle,
+    whose arbitrary start state has ``s1_valid_q`` set.
 33  The miter did not finish, so the row stays ``survived``. Elaboration
     takes about four minutes. With ``smtbmc yices`` at depth 2 neither the
     base case nor the induction step had returned when the run was stopped
@@ -359,23 +427,9 @@ id  result
     written, and the row stays ``survived``.
 === ====================================================================
 
-Both waived faults change the design only on states that cannot be reached.
-No ``eqy`` proof was run for them, because each mutant differs from the design
-for input values that only the contents of the BTB rule out, and a proof would
-need that invariant as well.
-
-=== ===========================================================================
-id  reason for the waiver
-=== ===========================================================================
-4   ``insert_slot`` compares the end offsets of two valid slots. The two valid
-    slots of a BTB entry never share an end offset, because a branch is
-    inserted only when it matched neither slot, so ``>=`` and ``>`` keep the
-    same slot.
-28  The compare with the block limit changes only for a slot that ends exactly
-    at the limit. Training writes a slot only with an end offset below the
-    limit of its start, and starts that share a BTB entry share their limit,
-    because set and tag hold start bits 30 to 1.
-=== ===========================================================================
+No row is waived. Rows 4 and 28 were waived by reasoning in the full run
+above and are now proved equivalent by the miters of this section, under the
+assumptions that the checkers assert.
 
 The rows of ``nfe_bpu`` and ``nfe_ubtb`` from the first draw are checked by the
 harness or by directed testbenches. ``bpu-tb`` failed on the unchanged design

@@ -27,7 +27,10 @@ module nfe_bpu_chk
     input logic [TAGE_MAX_TABLES-1:0][TAGE_IDX_W-1:0] tage_idx,
     input logic ind_we,
     input logic [IND_IDX_W-1:0] ind_idx,
-    input logic hist_differs
+    input logic hist_differs,
+    input logic btb_hit,
+    input btb_entry_t btb_entry,
+    input vaddr_t s1_start
 );
 
   function automatic logic absent_tables_zero(meta_t meta);
@@ -65,6 +68,25 @@ module nfe_bpu_chk
 
   a_absent_tables_zero :
   assert property (@(posedge clk_i) disable iff (rst_i) s1_wr |-> absent_tables_zero(s1_meta));
+
+  // the entry that hits in s1, checked in reset as well except in the first reset cycle,
+  // which starts from an arbitrary state; the miter of mutant row 28 assumes the second
+  // verilator lint_off PROCASSINIT
+  logic reset_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk_i) if (rst_i) reset_seen <= 1'b1;
+
+  a_hit_slot_ends_differ :
+  assert property (@(posedge clk_i)
+      reset_seen && s1_valid && btb_hit && btb_entry.slot[0].v && btb_entry.slot[1].v
+      |-> btb_entry.slot[0].end_off != btb_entry.slot[1].end_off);
+
+  a_hit_slots_in_limit :
+  assert property (@(posedge clk_i)
+      reset_seen && s1_valid && btb_hit |-> (!btb_entry.slot[0].v
+      || ({1'b0, btb_entry.slot[0].end_off} < block_limit(s1_start))) && (!btb_entry.slot[1].v
+      || ({1'b0, btb_entry.slot[1].end_off} < block_limit(s1_start))));
 
   // ftq handshake
   a_no_write_when_full :
@@ -148,5 +170,8 @@ bind nfe_bpu nfe_bpu_chk #(
     .tage_idx(train.tage_idx),
     .ind_we(train.ind_we),
     .ind_idx(train.ind_idx),
-    .hist_differs(hist_differs)
+    .hist_differs(hist_differs),
+    .btb_hit(btb_hit),
+    .btb_entry(btb_entry),
+    .s1_start(s1_q.start)
 );

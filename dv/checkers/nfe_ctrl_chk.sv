@@ -12,6 +12,8 @@ module nfe_ctrl_chk
     input logic tr_valid,
     input logic tr_take,
     input vaddr_t tr_start,
+    input logic tr_hit,
+    input btb_entry_t tr_hit_entry,
     input logic btb_we,
     input logic [BTB_SET_W-1:0] btb_wr_set,
     input logic [BTB_SLOTS-1:0] bim_we,
@@ -88,6 +90,19 @@ module nfe_ctrl_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
       bim_we != '0 |-> bim_wr_idx == bim_index($past(tr_start, TRAIN_LATENCY)));
 
+  // checked in reset as well, except in the first reset cycle, which starts from an
+  // arbitrary state; the miter of mutant row 4 assumes exactly this
+  // verilator lint_off PROCASSINIT
+  logic reset_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk_i) if (rst_i) reset_seen <= 1'b1;
+
+  a_hit_slot_ends_differ :
+  assert property (@(posedge clk_i)
+      reset_seen && tr_take && tr_hit && tr_hit_entry.slot[0].v && tr_hit_entry.slot[1].v
+      |-> tr_hit_entry.slot[0].end_off != tr_hit_entry.slot[1].end_off);
+
   // redirect arbitration
   a_redirect_registered :
   assert property (@(posedge clk_i) disable iff (rst_i) redirect_valid |-> $past(
@@ -130,6 +145,8 @@ bind nfe_ctrl nfe_ctrl_chk u_ctrl_chk (
     .tr_valid(ftq.tr_valid),
     .tr_take(ftq.tr_take),
     .tr_start(ftq.tr_entry.start),
+    .tr_hit(ftq.tr_entry.pred.btb_hit),
+    .tr_hit_entry(ftq.tr_entry.meta.entry),
     .btb_we(train.btb_we),
     .btb_wr_set(train.btb_set),
     .bim_we(train.bim_we),

@@ -24,7 +24,7 @@ for id in "${ids[@]}"; do
         at = index($0, ENVIRON["OLD"])
         $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"]))
       }
-      $0 ~ "^module " module "$" { $0 = "module " module "_mutant" }
+      $0 ~ "^module " module "($|[ #(])" { $0 = "module " module "_mutant" substr($0, length(module) + 8) }
       1' "$file" >"build/equiv/${module}_mutant.sv"
   }
   start=$SECONDS

@@ -179,4 +179,5 @@ runs, none of which fails a test:
 | Verilator warns of a width mismatch in `nfe_uoc_build` at two to four ways | only the formal size uses fewer than six ways, and `make lint` covers the shipped builds only |
 | a unit bench of `make test` has no time limit of its own, and a harness run blocked in a call does not use processor time | it would hold CI until the run's overall time limit, which fails it |
 | the `ftq-smoke` bench of the mutant table takes Verilator's default seed | its runs repeat only while that default stays fixed |
-| mutants 4 and 28 are waived by reasoning, without an eqy proof | see `doc/mutants.rst` |
+| mutants 4 and 28 are proved equivalent by k-induction only under an assumption on the BTB entries that hit, which is asserted by `nfe_ctrl_chk` and `nfe_bpu_chk` in simulation and not proved | the proofs cover only runs in which the assumption holds; every bench and harness run that loads those checkers tests it |
+| the TAGE allocation search of `nfe_ctrl_train` ORs all eight bits of `free`, of which only the first `TAGE_TABLES` are assigned, so at six tables `any_free` reads two undefined bits | Yosys sees them as undefined, and a tool that resolves either to 1 skips the rule that lowers the useful counters when no table can allocate; found in the mutant miter's netlist, not by a failing test. Assigning `free` as a whole before the loop would fix it |
