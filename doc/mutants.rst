@@ -340,12 +340,14 @@ free inputs of each copy.
 
 Rows 4 and 28 differ from the design only for BTB contents that training
 never writes, so each miter assumes a property of those contents at the
-input where the mutated logic reads them. The assumption holds from the
+input where the mutated logic reads them. The assumption is made from the
 second cycle on, since the first is the reset cycle that starts from an
-arbitrary state. Each assumption is asserted in the same form by a bound
-checker, so every simulation that loads the checker tests it. It is not
-proved, because that would take an invariant over every way and set of the
-BTB macros and over the metadata that the FTQ holds.
+arbitrary state, and later resets are free inputs of the miter. Each
+assumption is asserted in the same form by a bound checker, in every cycle
+after the first reset cycle and in reset as well, so every simulation that
+loads the checker tests it. It is not proved, because that would take an
+invariant over every way and set of the BTB macros and over the metadata
+that the FTQ holds.
 
 ======== ==================== ============================================ ==================================
 id       miter                assumption                                   checker assertion
@@ -360,6 +362,31 @@ id       miter                assumption                                   check
 
 ``nfe_bpu_chk`` also asserts the property of row 4 on the entry that hits in
 s1 (``a_hit_slot_ends_differ``), where the FTQ metadata is taken from.
+
+With the three assertions in place, ``bpu-tb``, ``ftq-smoke`` and these
+harness runs pass:
+
+================================================================================================= =======
+harness arguments                                                                                 seconds
+================================================================================================= =======
+``--random 5000 --seed 7 --interrupts 20 --debug-halts 5``                                        8
+``--random 5000 --seed 8 --reset-at 1500,4000``                                                   9
+``--random 20000 --seed 5``                                                                       11
+``--random 20000 --seed 6 --ready 60 --resolve 2:12``                                             11
+``--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70``                                     17
+``--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70``                                      37
+``--elf obj/cases/branch_straddle_page.elf --seed 7``                                             3
+``--elf obj/cases/one_parcel_block_page_end.elf --seed 9``                                        2
+``--elf obj/cases/exception_interrupt_block_start.elf --seed 8 --interrupts 40 --debug-halts 10`` 5
+================================================================================================= =======
+
+Each assertion fails as expected in a copy of its bench that writes a
+violating entry: ``bpu-tb`` with an entry for ``0x1ff8`` (limit 4 parcels)
+whose slots both end at parcel 4 fails ``a_hit_slot_ends_differ``, and with
+the second slot ending at parcel 2 it fails ``a_hit_slots_in_limit``.
+``ftq-smoke`` with a second valid slot at the end of the first fails the
+assertion of ``nfe_ctrl_chk``. The runs do not count how often the
+antecedents were met.
 
 Both miters compare the enables of every output in every cycle and the
 address and data fields only while their enable is set, since the receiving
@@ -379,8 +406,8 @@ fails the proof. Four data inputs are compared only with their enable, as
 the units read them only then: the micro-BTB write fields with ``wr_i``, the
 override update of ``nfe_tage_hist`` with ``override_i``, the return-stack
 push address with ``push_i`` and the successor hint with ``override_i``. The
-proof therefore holds for any contents of the arrays that meet the
-assumption, and it does not depend on their sizes. ``in_limit`` of ``s1_q``
+proof therefore holds for any behaviour of the six units that meets the
+assumption, and it does not depend on the sizes of their arrays. ``in_limit`` of ``s1_q``
 is the one register that differs between the copies, so the miter asserts
 that either both copies hold the same mask or each holds its own compare
 with the stored limit, and that the stored limit is ``block_limit`` of the
@@ -395,19 +422,18 @@ outputs of the empty modules have been made free.
 === ====================================================================
 id  result
 === ====================================================================
-4   Proved by k-induction at depth 3 with ``smtbmc yices`` in 25 seconds
-    on a lightly loaded machine, and in 52 to 90 seconds beside a harness
-    build. Without the assumption the base case fails at step 4. A
-    different fault on the same line (``>=`` to ``<=``) fails the base case
-    at step 4, at depth 5.
-28  Proved by k-induction at depth 2 with ``smtbmc yices`` in 32 seconds
-    on a lightly loaded machine, and in 66 seconds beside a harness build.
-    Without the assumption the base case fails at depth 6 in the first
-    cycle with a block in s1. Its start lies 16 bytes before a page end, so
-    its limit is 8 parcels, and the entry that hits has a slot ending at
-    parcel 8. A fault in the compare of a slot end with ``ft`` (line 376,
-    ``<`` to ``<=``) fails the base case at depth 4 in the reset cycle,
-    whose arbitrary start state has ``s1_valid_q`` set.
+4   Proved by k-induction at depth 3 with ``smtbmc yices``, in 25 to 90
+    seconds over four runs on the shared machine. Without the assumption,
+    a run at depth 5 fails its base case at step 4. A different fault on
+    the same line (``>=`` to ``<=``) fails the base case at step 4 as well.
+28  Proved by k-induction at depth 2 with ``smtbmc yices``, in 22 to 66
+    seconds over three runs on the shared machine. Without the assumption,
+    a run at depth 6 fails its base case in the first cycle with a block in
+    s1. Its start lies 16 bytes before a page end, so its limit is 8
+    parcels, and the entry that hits has a slot ending at parcel 8. A fault
+    in the compare of a slot end with ``ft`` (line 376, ``<`` to ``<=``)
+    fails the base case at depth 4 in the reset cycle, whose arbitrary
+    start state has ``s1_valid_q`` set.
 33  The miter did not finish, so the row stays ``survived``. Elaboration
     takes about four minutes. With ``smtbmc yices`` at depth 2 neither the
     base case nor the induction step had returned when the run was stopped
