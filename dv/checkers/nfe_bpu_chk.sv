@@ -69,8 +69,8 @@ module nfe_bpu_chk
   a_absent_tables_zero :
   assert property (@(posedge clk_i) disable iff (rst_i) s1_wr |-> absent_tables_zero(s1_meta));
 
-  // the entry that hits in s1, checked in reset as well except in the first reset cycle,
-  // which starts from an arbitrary state; the miter of mutant row 28 assumes the second
+  // the entry that hits in s1, checked in reset too but not in the first reset cycle,
+  // which starts from an arbitrary state. The miter of mutant row 28 assumes the second.
   // verilator lint_off PROCASSINIT
   logic reset_seen = 1'b0;
   // verilator lint_on PROCASSINIT

@@ -90,8 +90,8 @@ module nfe_ctrl_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
       bim_we != '0 |-> bim_wr_idx == bim_index($past(tr_start, TRAIN_LATENCY)));
 
-  // checked in reset as well, except in the first reset cycle, which starts from an
-  // arbitrary state; the miter of mutant row 4 assumes exactly this
+  // checked in reset too but not in the first reset cycle, which starts from an
+  // arbitrary state. The miter of mutant row 4 assumes this property.
   // verilator lint_off PROCASSINIT
   logic reset_seen = 1'b0;
   // verilator lint_on PROCASSINIT
