@@ -90,6 +90,17 @@ mutate_and_test() {
     fi
   fi
 
+  # a row recorded as equivalent is settled by its miter, which needs the unchanged file
+  if [ "$id" != clean ] && [ "$(field "$id" 10)" = equivalent ] && [ ! -f "$dir/result" ]; then
+    rm -rf "$dir"
+    cp -a "$source" "$dir"
+    if (cd "$dir" && timeout "$limit" dv/mutants/equiv/prove.sh "$id") >"$dir/proof.log" 2>&1; then
+      echo "proved equivalent" >"$dir/result"
+    else
+      echo "proof failed" >"$dir/result"
+    fi
+  fi
+
   if [ ! -f "$dir/result" ]; then
     (
       cd "$dir"
@@ -136,6 +147,7 @@ wait
 
 # summary
 killed=0
+proved=0
 survived=0
 not_run=0
 open=0
@@ -147,18 +159,22 @@ for id in "${ids[@]}"; do
   fi
   case $result in
     killed*) killed=$((killed + 1)) ;;
+    "proved equivalent") proved=$((proved + 1)) ;;
+    "proof failed")
+      echo "$id: proof failed, see $root/$id/proof.log"
+      open=$((open + 1)) ;;
     survived)
       survived=$((survived + 1))
       status=$(field "$id" 10)
       # a survivor recorded as such in the table is a listed known issue, any other one fails
       if [ "$status" = survived ]; then
         echo "$id: known survivor, listed in the table and the README"
-      elif [[ ! $status =~ ^(waived|equivalent)$ ]]; then
+      elif [ "$status" != waived ]; then
         echo "$id: survived"
         open=$((open + 1))
       fi ;;
     *) not_run=$((not_run + 1)) ;;
   esac
 done
-echo "$killed killed, $survived survived, $not_run not run"
+echo "$killed killed, $proved proved equivalent, $survived survived, $not_run not run"
 [ "$open" -eq 0 ] && [ "$not_run" -eq 0 ]
