@@ -231,7 +231,8 @@ total   27      26     49       2        2
 
 No row ran into the time limit, and row 38 did not build. Two survivors were
 open after that run (rows 33 and 49), and a third (row 39) after the rerun
-below. All three are recorded as ``survived`` and listed as known issues.
+below. Row 49 has since been proved equivalent (see Equivalence proofs). Rows
+33 and 39 are recorded as ``survived`` and listed as known issues.
 
 ============ ===== ================================
 test kind    rows  seconds per row, build and run
@@ -285,15 +286,6 @@ id  state
     wrapper of ``nfe_uoc_build`` did not get past partitioning within ten
     minutes, and the SymbiYosys miter of the next section did
     not finish either.
-49  every BTB bank is read in a lookup cycle, and the bank of the lookup set
-    also in a cycle without one. ``bpu-tb`` and the harness runs with ``--random
-    5000 --seed 7 --interrupts 20 --debug-halts 5``, with
-    ``tight_loop_stall.elf --seed 14 --ready 20`` and with ``--random 20000
-    --seed 6 --ready 60 --resolve 2:12`` pass with it. It is
-    believed equivalent at the ports of ``nfe_bpu``, because s1 reads only
-    the bank of the previous lookup, ``s0_wr`` implies ``s0_lookup`` (a bank
-    conflict stalls s0), and a write still takes its macro. No ``eqy`` proof
-    was run, since it would need that invariant of ``nfe_bpu``.
 === ===========================================================================
 
 The rows that moved with the build stage changes (32, 33, 39 and 40) were run
@@ -337,6 +329,54 @@ while ``open_q`` is set. The interface signals are driven from ports of the
 formal top, because interface signals that are left undriven become separate
 free inputs of each copy.
 
+Row 49 makes every BTB bank read in a lookup cycle, and the bank of the lookup
+set also read in a cycle without one. ``bpu-tb`` and the harness runs with
+``--random 5000 --seed 7 --interrupts 20 --debug-halts 5``, with
+``tight_loop_stall.elf --seed 14 --ready 20`` and with ``--random 20000
+--seed 6 --ready 60 --resolve 2:12`` pass with it. The mutant is not
+equivalent at the ports of ``nfe_btb``. When a lookup meets a training write
+into its bank, the written way reads nothing in either copy, and the mutant's
+output register still holds the word of an extra read from an earlier cycle.
+The next cycle then shows that word if ``s1_start_i`` selects the bank.
+``nfe_bpu`` never does this, because such a write is a bank conflict, which
+drops the lookup and stalls s0.
+
+Its miter (``nfe_btb_equiv_top.sv``) therefore holds two independent parts,
+which one SymbiYosys run proves together:
+
+* ``nfe_btb`` and the mutant on shared free inputs. The outputs are asserted
+  equal in every cycle whose ``s1_start_i`` is the start of a lookup of the
+  previous cycle that no BTB write shared a bank with, and ``set_valid_o`` and
+  the valid flags in every cycle.
+* ``nfe_bpu`` with its interfaces driven from free ports. An assertion states
+  that every cycle with ``s1_valid_q`` set follows such a lookup of
+  ``s1_q.start``, on the inputs of the BPU's own ``nfe_btb``.
+
+Both parts use ``nfe_ram_1rw_free.sv`` in place of ``nfe_ram_1rw``. It holds
+no contents and loads a free word into its output register on each read. The
+miter assumes that two paired macros that read one address in one cycle load
+one word, and it asserts that the writes of the pair (enable, address and
+data) are equal in every cycle, so the pair always holds one content. In the
+BPU part the TAGE, successor and indirect arrays return free words as well,
+which only adds behaviours. The tie is made on the output registers of the
+pair, because a hierarchical reference to the undriven word inside the model
+becomes a free signal of its own. The first cycle is held in reset, with the
+valid flags and output registers of the pair equal. The proof runs at the
+full sizes of ``nfe_pkg``.
+
+Together the two parts show that the BTB outputs of the mutant equal those of
+the original in every cycle of ``nfe_bpu`` with ``s1_valid_q`` set. That they
+matter in no other cycle was checked by reading ``nfe_bpu`` and was not run by
+a tool. The BTB outputs feed only the s1 prediction. It reaches the state of the BPU
+through ``s1_override`` and the return-stack push and pop, all gated by
+``s1_live``, and its ports through ``s1_pred`` and ``s1_meta``, which the
+specification defines only while ``s1_wr`` is high. The micro-BTB write, the
+history override, the successor push and the s0 restart take their data only
+with ``s1_override``. The lookup rule is also a concurrent assertion of the
+BPU checker (``a_s1_btb_lookup``). On the unchanged design ``bpu-tb`` and the
+harness with ``--random 5000 --seed 7 --interrupts 20 --debug-halts 5`` pass
+with it.
+
 === ====================================================================
 id  result
 === ====================================================================
@@ -350,13 +390,20 @@ id  result
     assertion, so it says nothing about the miter. The bitwuzla runs used
     copies of ``33.sby`` with the engine and depth changed. Every run shared a
     loaded machine (load average above 20).
-49  No miter was written for this row. It cannot be proved at the ports of
-    ``nfe_btb``, because in a cycle without a lookup the mutant reads the
-    bank of ``lookup_start_i``, and a free ``s1_start_i`` can select that
-    bank in the next cycle. A miter at the ports of ``nfe_bpu`` holds two
-    copies of the BTB, TAGE and indirect arrays, and its induction needs
-    the contents of each pair of arrays to be equal. That invariant was not
-    written, and the row stays ``survived``.
+49  PASS by k-induction at depth 2 with ``smtbmc bitwuzla``, 57 seconds
+    from ``prove.sh 49`` at a load average of 10, and 106 seconds while a
+    second SymbiYosys run shared the machine. With ``smtbmc yices`` the pair
+    part alone took 9 minutes 44 seconds, and ``abc pdr`` had not finished it
+    after 2 minutes when it was stopped. Two faults show that the miter can
+    fail. In the first, line 55 of ``build/equiv/nfe_btb_mutant.sv`` was
+    changed to ``lookup_i && (lookup_bank != BANK_W'(bank))`` and ``sby -f
+    -d DIR 49.sby`` run in ``dv/mutants/equiv``. The base case failed at
+    step 1 on the output compare of the pair (FAIL, 57 seconds). In the
+    second, ``bank_conflict`` was removed from ``s0_stall`` in a copy of
+    ``nfe_bpu.sv`` that a copy of ``49.sby`` read in place of the original.
+    The induction step failed on the lookup rule of the BPU (UNKNOWN, 269
+    seconds), and the same copy in ``mode bmc`` at depth 6 failed it at
+    step 3 (FAIL, 127 seconds).
 === ====================================================================
 
 Both waived faults change the design only on states that cannot be reached.

@@ -23,6 +23,9 @@ module nfe_bpu_chk
     input logic ev_override,
     input logic s0_lookup,
     input logic [1:0] s0_bank,
+    input vaddr_t s1_start,
+    input logic btb_we,
+    input logic [BTB_SET_W-1:0] btb_set,
     input logic [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] tage_we,
     input logic [TAGE_MAX_TABLES-1:0][TAGE_IDX_W-1:0] tage_idx,
     input logic ind_we,
@@ -55,6 +58,14 @@ module nfe_bpu_chk
   assert property (@(posedge clk_i) disable iff (rst_i) s0_lookup |-> writes_outside_bank(
       tage_we, tage_idx, s0_bank
   ) && !(ind_we && (ind_idx[1:0] == s0_bank)));
+
+  // s1 reads the BTB bank of the lookup of the previous cycle, which no BTB write shared
+  a_s1_btb_lookup :
+  assert property (@(posedge clk_i) disable iff (rst_i) s1_valid |-> $past(
+      s0_lookup && !(btb_we && (btb_set[1:0] == s0_bank))
+  ) && (s1_start == $past(
+      s0_start
+  )));
 
   a_hist_override :
   assert property (@(posedge clk_i) disable iff (rst_i) s1_wr && hist_differs |-> s1_override);
@@ -144,6 +155,9 @@ bind nfe_bpu nfe_bpu_chk #(
     .ev_override(ev_override_o),
     .s0_lookup(s0_lookup),
     .s0_bank(s0_bank),
+    .s1_start(s1_q.start),
+    .btb_we(train.btb_we),
+    .btb_set(train.btb_set),
     .tage_we(train.tage_we),
     .tage_idx(train.tage_idx),
     .ind_we(train.ind_we),

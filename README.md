@@ -145,7 +145,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | redirect latency on a micro-op cache hit reaches 7 to 9 cycles in some random runs (target 5) | not analysed; every redirect of the delivery and calltree runs takes 5 |
 | synthesis misses 400 MHz at the slow corner after two attempts (best -340.3 ps) | the remaining path runs from `satp_i`, which carries a 40% input delay, through the ASID match of the ITLB into the I-cache; registering satp's ASID and mode in nfe_itlb would remove it. The ITLB answer has been registered since, but the merged design (with the micro-op cache and the tagged tables) has not completed synthesis, so its timing is not known. `make synth` maps nfe_icache and nfe_uopq without ABC's choice computation, which did not finish on them, and the design has about a million cells, mostly flop arrays behind wide multiplexers |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
-| three of the 52 mutant rows survive without a killing test or a proof (rows 33, 39 and 49) | row 33 (a reset value never read) and row 49 (extra BTB macro reads whose data is never used) are believed equivalent, but their miters did not finish; row 39 (a stuck replacement pointer in the micro-op cache) no longer lowers the hit rate below its test's threshold since the victim choice changed, and needs a test of the replacement order. `make mutants` reports them as known survivors; any other survivor fails it |
+| two of the 52 mutant rows survive without a killing test or a proof (rows 33 and 39) | row 33 (a reset value never read) is believed equivalent, but its miter did not finish; row 39 (a stuck replacement pointer in the micro-op cache) no longer lowers the hit rate below its test's threshold since the victim choice changed, and needs a test of the replacement order. `make mutants` reports them as known survivors; any other survivor fails it |
 | the whole CI run took 86.2 minutes (5,175 s), against an aim of 30 | measured by `.ci/run` on a clean clone of this release, before its last edits of documentation, with an empty HOME on the otherwise idle 8-core machine, which ended with 226 passed, 0 failed. The proofs, lint and elaboration ended by minute 4, the build by minute 10, the tests and sweeps by minute 27 and coverage by minute 39, and the mutant rows took the rest. The unit benches of `make test` run one after another, the sweeps build six harnesses at once with four jobs each, and the mutant rows build their tests with one job each, so most of the time goes to builds |
 | `--random 20000 --seed 502 --resolve 60:120 --ready 90` fails its ITLB-miss event check in the `UOC_SETS` 16 and `FTQ_DEPTH` 16 and 64 builds | the event was high for 2 cycles of a walk of 6, where the harness expects at least the walk's length less one; not analysed, listed as a failing run |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
