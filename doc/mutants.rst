@@ -375,7 +375,10 @@ history override, the successor push and the s0 restart take their data only
 with ``s1_override``. The lookup rule is also a concurrent assertion of the
 BPU checker (``a_s1_btb_lookup``). On the unchanged design ``bpu-tb`` and the
 harness with ``--random 5000 --seed 7 --interrupts 20 --debug-halts 5`` pass
-with it.
+with it, and ``bpu-tb`` stops on it when ``bank_conflict`` is removed from
+``s0_stall`` in a copy of ``nfe_bpu.sv``. ``MUTANT_TEST=bpu-tb MUTANT_JOBS=1
+MUTANT_THREADS=3 dv/mutants/run.sh 49`` still reports the row as surviving
+(34 seconds), which the runner accepts for a row recorded as ``equivalent``.
 
 === ====================================================================
 id  result
