@@ -32,8 +32,7 @@ module nfe_bpu_chk
     input logic [IND_IDX_W-1:0] ind_idx,
     input logic hist_differs,
     input logic btb_hit,
-    input btb_entry_t btb_entry,
-    input vaddr_t s1_start
+    input btb_entry_t btb_entry
 );
 
   function automatic logic absent_tables_zero(meta_t meta);
@@ -186,6 +185,5 @@ bind nfe_bpu nfe_bpu_chk #(
     .ind_idx(train.ind_idx),
     .hist_differs(hist_differs),
     .btb_hit(btb_hit),
-    .btb_entry(btb_entry),
-    .s1_start(s1_q.start)
+    .btb_entry(btb_entry)
 );
