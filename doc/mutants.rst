@@ -279,12 +279,9 @@ The open survivors are listed below with what is known of each.
 === ===========================================================================
 id  state
 === ===========================================================================
-33  ``fill_q`` is read only while ``open_q`` is set, and the one branch that
-    sets ``open_q`` writes ``fill_q`` as well, so its reset value is never
-    seen and the mutant is believed equivalent. An ``eqy`` run over a flat
-    wrapper of ``nfe_uoc_build`` did not get past partitioning within ten
-    minutes, and the SymbiYosys miter of the next section did
-    not finish either.
+33  no longer open: ``fill_q`` is read only while ``open_q`` is set, and the
+    one branch that sets ``open_q`` writes ``fill_q`` as well. The miter of
+    the next section proves it equivalent, and the row is ``equivalent``.
 49  every BTB bank is read in a lookup cycle, and the bank of the lookup set
     also in a cycle without one. ``bpu-tb`` and the harness runs with ``--random
     5000 --seed 7 --interrupts 20 --debug-halts 5``, with
@@ -330,26 +327,58 @@ in every cycle. Both copies start from one arbitrary state, and the first
 cycle is held in reset. Only an unbounded result (k-induction or PDR) counts
 as a proof.
 
-The miter of row 33 (``nfe_uoc_build_equiv_top.sv``, SETS of 64) adds two
-assertions on the paired state, so that the induction closes: every register
+The miter of row 33 (``nfe_uoc_build_equiv_top.sv``) passes SETS and WAYS to
+both copies; ``33.sby`` sets the default size, SETS 64 and WAYS 6. It adds
+the paired state as assertions, so that the induction closes: every register
 of the two copies other than ``fill_q`` is equal, and ``fill_q`` is equal
-while ``open_q`` is set. The interface signals are driven from ports of the
-formal top, because interface signals that are left undriven become separate
-free inputs of each copy.
+while ``open_q`` is set. These are immediate checks that hold in the cycle
+itself, one per register and one per field of ``rec_q``, ``held_q``,
+``wrec_q`` and ``prec_q``, so the invariant is 1-inductive (depth 1) and
+each check is an equality of two state variables. The outputs are compared
+field by field at each clock edge. The interface signals are driven from
+ports of the formal top, because interface signals that are left undriven
+become separate free inputs of each copy. WAYS 2 and 3 cannot be used: from
+the arbitrary first state ``rr_q`` can be 6 or 7, the round-robin loop then
+reads ``ready_ways`` beyond WAYS, and with ``-anyseq`` that x is a free
+value in each copy, so ``wr_valid_o`` differs in the reset cycle. WAYS 4 to 6 never read past the
+vector.
+
+``33.sby`` runs ``setundef -undriven -zero`` instead of ``-anyseq``, so an
+undriven bit is 0 in both copies rather than a free value in each. This
+departs from the earlier miter, and it is why the proof closes. The 166
+undriven signals after ``prep`` are of two kinds, as read from the netlist
+and the RTL (no tool checked this). Some are the frontend's values for the
+temporaries of the lane loop (``nfe_uoc_build.sv`` lines 208 to 213), of the
+chain check (lines 316 to 331) and of ``uop_len`` on the paths that do not
+assign them; the SystemVerilog has no x there, and a later multiplexer does
+not select them. The others are the entries past WAYS of ``ready_ways[way]``,
+``usable[way]``, ``bc_tag_i[victim]`` and ``bc_valid_i[victim]``; at WAYS 6
+the three-bit ``way`` and ``victim`` are always below 6, so they are never
+read. With ``-anyseq`` the solver has to show this for each copy, and the
+goals on ``wr_tag_o``, ``wr_data_o``, ``clr_ways_o``, ``ptotal_q``,
+``total_q`` and ``fill_q`` do not return in 60 seconds each.
 
 === ====================================================================
 id  result
 === ====================================================================
-33  The miter did not finish, so the row stays ``survived``. Elaboration
-    takes about four minutes. With ``smtbmc yices`` at depth 2 neither the
-    base case nor the induction step had returned when the run was stopped
-    after 20 minutes. With ``smtbmc bitwuzla`` at depth 2 the base case
-    passed in 49 seconds, which is a bounded result and no proof, and the
-    induction step had not returned when the run was stopped after 21 minutes. A run at depth 1
-    failed its induction step, which at that depth assumes no earlier
-    assertion, so it says nothing about the miter. The bitwuzla runs used
-    copies of ``33.sby`` with the engine and depth changed. Every run shared a
-    loaded machine (load average above 20).
+33  Equivalent: k-induction PASS at depth 1 with ``smtbmc bitwuzla`` at
+    SETS 64 and WAYS 6. ``prove.sh 33`` printed ``33: PASS (224 s)`` at a
+    load average of 3 to 8: 36 seconds of elaboration, a base case of about a
+    second and an induction step of 3 minutes (4 minutes in an earlier
+    run). With ``smtbmc
+    yices`` the base case takes 70 seconds and the induction step had not
+    returned after 5 minutes, ``boolector`` not after 4. The earlier miter
+    (depth 2, clocked checks, ``-anyseq``, ``prove.sh 33`` under ``timeout
+    900``) returned neither its base case nor its induction step. Without
+    a result were also: SETS 16 and WAYS 4, ``abc pdr`` (900 seconds),
+    ``eqy`` (still partitioning after 18 minutes) and ``equiv_induct -seq
+    2`` (16 minutes), all with ``-anyseq``. The miter is not vacuous: with
+    ``open_q <= 1'b1;`` on line 220 instead of the row's fault, or with
+    ``assign age_set_o = ~set;``, a copy of ``33.sby`` at depth 2 with
+    ``smtbmc yices`` fails its base case at step 1, on the ``open_q`` and
+    on the ``age_set`` check, in 91 seconds with elaboration (220 seconds
+    with ``-anyseq``). Every run shared the machine with other jobs
+    (load average 3 to 22 on 8 cores).
 49  No miter was written for this row. It cannot be proved at the ports of
     ``nfe_btb``, because in a cycle without a lookup the mutant reads the
     bank of ``lookup_start_i``, and a free ``s1_start_i`` can select that

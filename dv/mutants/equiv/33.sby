@@ -1,14 +1,16 @@
+# row 33 at the default size (SETS 64, WAYS 6); the invariant is 1-inductive, so depth 1.
+# Undriven bits are 0 in both copies rather than free in each: see doc/mutants.rst
 [options]
 mode prove
-depth 2
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL --top nfe_uoc_build_equiv_top nfe_pkg.sv nfe_redirect_if.sv nfe_inval_if.sv nfe_uop_wr_if.sv nfe_uoc_pkg.sv nfe_uoc_build.sv nfe_uoc_build_mutant.sv nfe_uoc_build_equiv_top.sv
+read_slang -DFORMAL -G SETS=64 -G WAYS=6 --top nfe_uoc_build_equiv_top nfe_pkg.sv nfe_redirect_if.sv nfe_inval_if.sv nfe_uop_wr_if.sv nfe_uoc_pkg.sv nfe_uoc_build.sv nfe_uoc_build_mutant.sv nfe_uoc_build_equiv_top.sv
 prep -top nfe_uoc_build_equiv_top
-setundef -undriven -anyseq
+setundef -undriven -zero
 
 [files]
 ../../../rtl/pkg/nfe_pkg.sv

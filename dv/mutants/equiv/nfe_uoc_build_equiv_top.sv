@@ -1,7 +1,10 @@
 module nfe_uoc_build_equiv_top
   import nfe_pkg::*;
   import nfe_uoc_pkg::*;
-(
+#(
+    parameter int unsigned SETS = 64,
+    parameter int unsigned WAYS = UOC_WAYS
+) (
     input logic clk_i,
     input logic rst_i,
     input logic redirect_valid,
@@ -18,14 +21,13 @@ module nfe_uoc_build_equiv_top
     input logic build_end,
     input logic brec_push_i,
     input uoc_brec_t brec_i,
-    input ways_t bc_valid_i,
-    input ways_t bc_used_i,
-    input uoc_tag_t [UOC_WAYS-1:0] bc_tag_i,
-    input ways_t lock_ways_i,
-    input ways_t [1:0] data_busy_i
+    input logic [WAYS-1:0] bc_valid_i,
+    input logic [WAYS-1:0] bc_used_i,
+    input uoc_tag_t [WAYS-1:0] bc_tag_i,
+    input logic [WAYS-1:0] lock_ways_i,
+    input logic [1:0][WAYS-1:0] data_busy_i
 );
 
-  localparam int unsigned SETS = 64;
   localparam int unsigned SET_W = $clog2(SETS);
 
   typedef struct packed {
@@ -37,7 +39,7 @@ module nfe_uoc_build_equiv_top
     uoc_line_t wr_data;
     logic clr_valid;
     logic [SET_W-1:0] clr_set;
-    ways_t clr_ways;
+    logic [WAYS-1:0] clr_ways;
     logic age;
     logic [SET_W-1:0] age_set;
     logic [SLOT_W-1:0] age_way;
@@ -65,7 +67,8 @@ module nfe_uoc_build_equiv_top
   build_out_t mutant;
 
   nfe_uoc_build #(
-      .SETS(SETS)
+      .SETS(SETS),
+      .WAYS(WAYS)
   ) u_original (
       .clk_i(clk_i),
       .rst_i(rst_i),
@@ -94,7 +97,8 @@ module nfe_uoc_build_equiv_top
   );
 
   nfe_uoc_build_mutant #(
-      .SETS(SETS)
+      .SETS(SETS),
+      .WAYS(WAYS)
   ) u_mutant (
       .clk_i(clk_i),
       .rst_i(rst_i),
@@ -122,24 +126,6 @@ module nfe_uoc_build_equiv_top
       .age_way_o(mutant.age_way)
   );
 
-  // paired state other than fill_q, whose value matters only while a block is open
-  logic same_state;
-  logic same_fill;
-
-  assign same_state = (u_original.rec_q == u_mutant.rec_q) &&
-      (u_original.rec_rd_q == u_mutant.rec_rd_q) && (u_original.rec_wr_q == u_mutant.rec_wr_q) &&
-      (u_original.rec_count_q == u_mutant.rec_count_q) && (u_original.open_q == u_mutant.open_q) &&
-      (u_original.ok_q == u_mutant.ok_q) && (u_original.stop_q == u_mutant.stop_q) &&
-      (u_original.held_q == u_mutant.held_q) && (u_original.fill_sel_q == u_mutant.fill_sel_q) &&
-      (u_original.write_sel_q == u_mutant.write_sel_q) && (u_original.busy_q == u_mutant.busy_q) &&
-      (u_original.wrec_q == u_mutant.wrec_q) && (u_original.pend_q == u_mutant.pend_q) &&
-      (u_original.prec_q == u_mutant.prec_q) && (u_original.ptotal_q == u_mutant.ptotal_q) &&
-      (u_original.part_q == u_mutant.part_q) && (u_original.fresh_q == u_mutant.fresh_q) &&
-      (u_original.index_q == u_mutant.index_q) &&
-      (u_original.lines_left_q == u_mutant.lines_left_q) && (u_original.rr_q == u_mutant.rr_q) &&
-      (u_original.total_q == u_mutant.total_q);
-  assign same_fill = u_original.fill_q == u_mutant.fill_q;
-
   // both copies power up in one arbitrary state, and the first cycle is held in reset
   // verilator lint_off PROCASSINIT
   logic first_cycle = 1'b1;
@@ -147,10 +133,143 @@ module nfe_uoc_build_equiv_top
 
   always_ff @(posedge clk_i) first_cycle <= 1'b0;
 
-  assume property (@(posedge clk_i) !first_cycle || (rst_i && same_state && same_fill));
+  // every output of the two copies is compared at each clock edge, which checks the values of
+  // the cycle before the edge; in the induction step they are the outputs of the free first state
+  assert property (@(posedge clk_i) original.bc_set == mutant.bc_set);
+  assert property (@(posedge clk_i) original.wr_valid == mutant.wr_valid);
+  assert property (@(posedge clk_i) original.wr_set == mutant.wr_set);
+  assert property (@(posedge clk_i) original.wr_way == mutant.wr_way);
+  assert property (@(posedge clk_i) original.wr_tag == mutant.wr_tag);
+  assert property (@(posedge clk_i) original.wr_data == mutant.wr_data);
+  assert property (@(posedge clk_i) original.clr_valid == mutant.clr_valid);
+  assert property (@(posedge clk_i) original.clr_set == mutant.clr_set);
+  assert property (@(posedge clk_i) original.clr_ways == mutant.clr_ways);
+  assert property (@(posedge clk_i) original.age == mutant.age);
+  assert property (@(posedge clk_i) original.age_set == mutant.age_set);
+  assert property (@(posedge clk_i) original.age_way == mutant.age_way);
 
-  assert property (@(posedge clk_i) original == mutant);
-  assert property (@(posedge clk_i) same_state);
-  assert property (@(posedge clk_i) !u_original.open_q || same_fill);
+  // the paired state, checked in the cycle itself, so that the invariant is 1-inductive: every
+  // register other than fill_q equal, and fill_q equal while a block is open. Each check names one
+  // register, or below one field, so that in the induction step each is an equality of two state
+  // variables, which the solver substitutes instead of comparing two copies of the logic
+  always_comb begin
+    if (first_cycle) begin
+      assume (rst_i);
+      assume (u_original.fill_q == u_mutant.fill_q);
+      assume (u_original.rec_q == u_mutant.rec_q);
+      assume (u_original.rec_rd_q == u_mutant.rec_rd_q);
+      assume (u_original.rec_wr_q == u_mutant.rec_wr_q);
+      assume (u_original.rec_count_q == u_mutant.rec_count_q);
+      assume (u_original.open_q == u_mutant.open_q);
+      assume (u_original.ok_q == u_mutant.ok_q);
+      assume (u_original.stop_q == u_mutant.stop_q);
+      assume (u_original.held_q == u_mutant.held_q);
+      assume (u_original.fill_sel_q == u_mutant.fill_sel_q);
+      assume (u_original.write_sel_q == u_mutant.write_sel_q);
+      assume (u_original.busy_q == u_mutant.busy_q);
+      assume (u_original.wrec_q == u_mutant.wrec_q);
+      assume (u_original.pend_q == u_mutant.pend_q);
+      assume (u_original.prec_q == u_mutant.prec_q);
+      assume (u_original.ptotal_q == u_mutant.ptotal_q);
+      assume (u_original.part_q == u_mutant.part_q);
+      assume (u_original.fresh_q == u_mutant.fresh_q);
+      assume (u_original.index_q == u_mutant.index_q);
+      assume (u_original.lines_left_q == u_mutant.lines_left_q);
+      assume (u_original.rr_q == u_mutant.rr_q);
+      assume (u_original.total_q == u_mutant.total_q);
+    end
+
+    // the paired state: every register equal, and fill_q equal while a block is open
+    assert (u_original.rec_rd_q == u_mutant.rec_rd_q);
+    assert (u_original.rec_wr_q == u_mutant.rec_wr_q);
+    assert (u_original.rec_count_q == u_mutant.rec_count_q);
+    assert (u_original.open_q == u_mutant.open_q);
+    assert (u_original.ok_q == u_mutant.ok_q);
+    assert (u_original.stop_q == u_mutant.stop_q);
+    assert (u_original.fill_sel_q == u_mutant.fill_sel_q);
+    assert (u_original.write_sel_q == u_mutant.write_sel_q);
+    assert (u_original.busy_q == u_mutant.busy_q);
+    assert (u_original.pend_q == u_mutant.pend_q);
+    assert (u_original.ptotal_q == u_mutant.ptotal_q);
+    assert (u_original.part_q == u_mutant.part_q);
+    assert (u_original.fresh_q == u_mutant.fresh_q);
+    assert (u_original.index_q == u_mutant.index_q);
+    assert (u_original.lines_left_q == u_mutant.lines_left_q);
+    assert (u_original.rr_q == u_mutant.rr_q);
+    assert (u_original.total_q == u_mutant.total_q);
+    assert (!u_original.open_q || (u_original.fill_q == u_mutant.fill_q));
+  end
+
+  // the records and the build buffer are compared one field at a time, since each field is a
+  // register of its own in the netlist
+  for (genvar e = 0; e < 8; e++) begin : g_rec
+    always_comb begin
+      assert (u_original.rec_q[e].ftq_idx == u_mutant.rec_q[e].ftq_idx);
+      assert (u_original.rec_q[e].start == u_mutant.rec_q[e].start);
+      assert (u_original.rec_q[e].end_off == u_mutant.rec_q[e].end_off);
+      assert (u_original.rec_q[e].translated == u_mutant.rec_q[e].translated);
+      assert (u_original.rec_q[e].asid == u_mutant.rec_q[e].asid);
+      assert (u_original.rec_q[e].level == u_mutant.rec_q[e].level);
+      assert (u_original.rec_q[e].global_page == u_mutant.rec_q[e].global_page);
+      assert (u_original.rec_q[e].line_cross == u_mutant.rec_q[e].line_cross);
+      assert (u_original.rec_q[e].line_way[0] == u_mutant.rec_q[e].line_way[0]);
+      assert (u_original.rec_q[e].line_way[1] == u_mutant.rec_q[e].line_way[1]);
+      assert (u_original.rec_q[e].buildable == u_mutant.rec_q[e].buildable);
+    end
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_held_half
+    for (genvar e = 0; e < BLOCK_UOPS; e++) begin : g_held
+      always_comb begin
+        assert (u_original.held_q[h][e].uop.instr == u_mutant.held_q[h][e].uop.instr);
+        assert (u_original.held_q[h][e].uop.einstr == u_mutant.held_q[h][e].uop.einstr);
+        assert (u_original.held_q[h][e].uop.instr2 == u_mutant.held_q[h][e].uop.instr2);
+        assert (u_original.held_q[h][e].uop.rvc == u_mutant.held_q[h][e].uop.rvc);
+        assert (u_original.held_q[h][e].uop.fused == u_mutant.held_q[h][e].uop.fused);
+        assert (u_original.held_q[h][e].uop.fu == u_mutant.held_q[h][e].uop.fu);
+        assert (u_original.held_q[h][e].uop.br == u_mutant.held_q[h][e].uop.br);
+        assert (u_original.held_q[h][e].uop.rd == u_mutant.held_q[h][e].uop.rd);
+        assert (u_original.held_q[h][e].uop.rd_v == u_mutant.held_q[h][e].uop.rd_v);
+        assert (u_original.held_q[h][e].uop.rd_fp == u_mutant.held_q[h][e].uop.rd_fp);
+        assert (u_original.held_q[h][e].uop.rs1 == u_mutant.held_q[h][e].uop.rs1);
+        assert (u_original.held_q[h][e].uop.rs1_v == u_mutant.held_q[h][e].uop.rs1_v);
+        assert (u_original.held_q[h][e].uop.rs1_fp == u_mutant.held_q[h][e].uop.rs1_fp);
+        assert (u_original.held_q[h][e].uop.rs2 == u_mutant.held_q[h][e].uop.rs2);
+        assert (u_original.held_q[h][e].uop.rs2_v == u_mutant.held_q[h][e].uop.rs2_v);
+        assert (u_original.held_q[h][e].uop.rs2_fp == u_mutant.held_q[h][e].uop.rs2_fp);
+        assert (u_original.held_q[h][e].uop.rs3 == u_mutant.held_q[h][e].uop.rs3);
+        assert (u_original.held_q[h][e].uop.rs3_v == u_mutant.held_q[h][e].uop.rs3_v);
+        assert (u_original.held_q[h][e].uop.imm == u_mutant.held_q[h][e].uop.imm);
+        assert (u_original.held_q[h][e].uop.parity == u_mutant.held_q[h][e].uop.parity);
+        assert (u_original.held_q[h][e].parcel == u_mutant.held_q[h][e].parcel);
+        assert (u_original.held_q[h][e].len == u_mutant.held_q[h][e].len);
+      end
+    end
+  end
+
+  always_comb begin
+    assert (u_original.wrec_q.ftq_idx == u_mutant.wrec_q.ftq_idx);
+    assert (u_original.wrec_q.start == u_mutant.wrec_q.start);
+    assert (u_original.wrec_q.end_off == u_mutant.wrec_q.end_off);
+    assert (u_original.wrec_q.translated == u_mutant.wrec_q.translated);
+    assert (u_original.wrec_q.asid == u_mutant.wrec_q.asid);
+    assert (u_original.wrec_q.level == u_mutant.wrec_q.level);
+    assert (u_original.wrec_q.global_page == u_mutant.wrec_q.global_page);
+    assert (u_original.wrec_q.line_cross == u_mutant.wrec_q.line_cross);
+    assert (u_original.wrec_q.line_way[0] == u_mutant.wrec_q.line_way[0]);
+    assert (u_original.wrec_q.line_way[1] == u_mutant.wrec_q.line_way[1]);
+    assert (u_original.wrec_q.buildable == u_mutant.wrec_q.buildable);
+    assert (u_original.prec_q.ftq_idx == u_mutant.prec_q.ftq_idx);
+    assert (u_original.prec_q.start == u_mutant.prec_q.start);
+    assert (u_original.prec_q.end_off == u_mutant.prec_q.end_off);
+    assert (u_original.prec_q.translated == u_mutant.prec_q.translated);
+    assert (u_original.prec_q.asid == u_mutant.prec_q.asid);
+    assert (u_original.prec_q.level == u_mutant.prec_q.level);
+    assert (u_original.prec_q.global_page == u_mutant.prec_q.global_page);
+    assert (u_original.prec_q.line_cross == u_mutant.prec_q.line_cross);
+    assert (u_original.prec_q.line_way[0] == u_mutant.prec_q.line_way[0]);
+    assert (u_original.prec_q.line_way[1] == u_mutant.prec_q.line_way[1]);
+    assert (u_original.prec_q.buildable == u_mutant.prec_q.buildable);
+  end
 
 endmodule
