@@ -13,7 +13,8 @@ Drawing
 ``dv/mutants/draw.sh COUNT [EXCLUDED_FILE...]`` appends COUNT rows to the
 table. It reads the RTL files of the units (``rtl/bpu``, ``rtl/ftq``,
 ``rtl/ctrl``, ``rtl/fetch``, ``rtl/decode``, ``rtl/uoc`` and ``rtl/common``).
-The files of ``rtl/pkg`` and ``rtl/if`` hold no unit logic and are not drawn.
+The files of ``rtl/pkg`` and ``rtl/if`` hold no unit logic, and the script
+does not read ``rtl/uopq`` or ``rtl/top``, so none of these files has a row.
 When ``DRAW_MATCH`` is set, a Perl pattern, only the lines whose file name
 and text (``FILE:TEXT``) match it are eligible. A line is eligible
 when it is a statement or part of one and one of the operators below changes
@@ -48,9 +49,9 @@ xor_to_or         ``^`` becomes ``|``
 
 A line is control logic when it holds an ``if``, names a valid bit, ready,
 pointer, lap, state, redirect, commit, training, flush, full or empty, take,
-advance or accept, stall, halt or wait, hit, miss or match, a write enable, a
-bypass, a fence, a kill, a request or a response, or sets a register to a
-constant. Every other line is datapath. Half of each draw (rounded down) comes
+advance or accept, stall, halt, wait, busy or pending, hit, miss or match, a
+reset, a write enable, a bypass, a touch, a fence, a kill, done, a request or a
+response, or sets a register to a constant. Every other line is datapath. Half of each draw (rounded down) comes
 from the control lines and the rest from the datapath lines.
 
 Each class is shuffled by ``shuf``, whose random source is the AES-256-CTR
@@ -64,7 +65,7 @@ The first draw was ``dv/mutants/draw.sh 30`` with these files excluded,
 because they were being rewritten at the time: ``nfe_icache.sv``,
 ``nfe_icache_fill.sv``, ``nfe_icache_prefetch.sv``, ``nfe_decode.sv``,
 ``nfe_uopq.sv``, ``nfe_top.sv``, ``nfe_arb_rr.sv``, ``nfe_fifo.sv`` and
-``nfe_skid.sv``. Later draws will add rows in these files.
+``nfe_skid.sv``. Of these, only ``nfe_icache.sv`` has rows since.
 
 The second draw added rows 31 to 56 in the logic merged since, in three calls
 that each excluded every other file of the units:
@@ -95,7 +96,8 @@ column   content
 ======== ==============================================================
 id       number of the mutant, also its folder under ``build/mutants``
 file     RTL file
-line     line number at the draw
+line     line that holds the old text now, followed through every edit
+         of the file
 unit     directory of the file under ``rtl/``
 class    ``control`` or ``data``
 operator name from ``operators.txt``
@@ -117,7 +119,7 @@ test                                      testbench
 ``ftq-smoke``                             ``dv/tb/ftq_smoke``, FTQ with ``nfe_ctrl``
 ``fetch-smoke``                           ``dv/tb/fetch_smoke``, ITLB with I-cache
 ``decode-smoke``                          ``dv/tb/decode_smoke``, seeds 1 to 3
-``tb-ftq``, ``tb-icache``, ``tb-decode``  the make targets of the same name
+``tb-icache``, ``tb-decode``              the make targets of the same name
 ``tb-uoc``, ``tb-succ``                   the make targets of the same name
 ``tb-uoc-replace``                        the replacement order cases of ``dv/tb/uoc``
                                           at 64 sets
@@ -125,130 +127,134 @@ test                                      testbench
 ``harness ARGS``                          top-level harness run ``obj/nfe_harness ARGS``
 ========================================= ==========================================
 
+A row recorded as ``equivalent`` also has a miter ``dv/mutants/equiv/ID.sby``
+(see Equivalence proofs), which settles it in place of the test.
+
 Removed rows
 ------------
 
-A row whose line is gone or whose mutant does not build is removed from the
-table and listed here.
+A row leaves the table only when its line is gone or its mutant does not
+build. A removed row whose mutant had survived comes back as a new row with
+the same fault, on the line that now does the job of the old one.
 
-=== ========================================================================
-id  reason
-=== ========================================================================
-7   line gone after the micro-op cache decision handshake in ``nfe_align``
-16  line gone after the micro-op cache decision handshake in ``nfe_align``
-38  does not build, because ``drop_or_term`` removed ``| bc_tag_i[way]`` and
-    left its member select ``.starts`` behind
-41  line gone after the micro-op data read in the lookup cycle, which
-    derives the second window's bank from the first in ``nfe_uoc_decide``
-=== ========================================================================
+=== ========== =====================================================================
+id  status     reason
+=== ========== =====================================================================
+7   killed     line gone after the micro-op cache decision handshake in
+               ``nfe_align``
+16  killed     line gone after the micro-op cache decision handshake in
+               ``nfe_align``
+38  drawn      does not build, because ``drop_or_term`` removed ``| bc_tag_i[way]``
+               and left its member select ``.starts`` behind
+39  survived   line gone when the micro-op cache modules took the way count as a
+               parameter, which turned ``UOC_WAYS`` into ``WAYS``. Its fault came
+               back as row 57
+41  killed     line gone after the micro-op data read in the lookup cycle, which
+               derives the second window's bank from the first in
+               ``nfe_uoc_decide``
+=== ========== =====================================================================
 
-The line numbers of the other rows follow the merged RTL. Rows 32, 33, 39 and
-40 moved in ``nfe_uoc_build.sv`` when the build stage learned to write one
-block while collecting the next and to decline writes into an overfilled set.
-Their lines were followed through each change of the file, and the text of each
-is unchanged. Rows 31 to 37, 40 and 42 moved again when the micro-op cache
-modules took the way count as a parameter, and row 39's line now names
-``WAYS`` where it named ``UOC_WAYS``, which the old and new text of the row
-follow. Rows 1 and 2 hold
-text that now occurs on three lines of ``nfe_align.sv`` each, and their
-lines were followed through the diff of the file rather than by a search.
+Row 39 was rewritten before it was removed: when its line changed, its old and
+new text were edited to read ``WAYS``, and it stayed in the table as a
+survivor for one release. Row 57 now holds that text and its original fault
+(``==`` to ``!=`` in the wrap of the round-robin pointer). No other row has had
+its old text, new text or operator changed since its draw.
+
+Rows 7, 16 and 41 were killed before their lines went, and row 38 was never
+run. Their logic is still in the design (``starts[0] = !tail_first;`` and the
+``load_group`` assignment of ``nfe_align.sv``, the chain-start OR of
+``nfe_uoc_build.sv`` and ``bank_window[1]`` of ``nfe_uoc_decide.sv``), and no
+row covers those lines now. The operator ``drop_or_term`` can produce the same
+build error again on a later draw.
+
+The line numbers of the other rows have been followed through every change of
+their files. Rows 1 and 2 hold text that now occurs on three lines of
+``nfe_align.sv`` each, and their lines were followed through the diff of the
+file rather than by a search.
 
 Running
 -------
 
-``make mutants`` runs every row, and ``make mutants MUTANT_IDS="3 7"`` runs a
-subset. ``MUTANT_TEST`` replaces the tests of the table for every row of a run,
-which is how a survivor is tried against a stronger test. Both call ``dv/mutants/run.sh``. The script first copies the
-repository, without ``build``, ``obj`` and ``.git``, to
-``build/mutants/source``, so that edits made during the run reach no mutant.
-Each mutant then gets its own copy of that snapshot. The script checks that
-the line still contains the old text exactly, replaces it with the new text,
-builds each test and runs it. ``run.sh clean`` runs every test of the table on
-an unchanged copy, and all of them must pass there.
+``make mutants`` runs every row, and ``make mutants MUTANT_IDS="3 8"`` runs a
+subset. ``MUTANT_TEST`` replaces the tests of the table for every row of a
+run, which is how a survivor is tried against a stronger test. Both call
+``dv/mutants/run.sh``. The script first copies the repository, without
+``build``, ``obj``, ``.venv`` and ``.git``, to ``build/mutants/source``, so
+that edits made during the run reach no mutant. Each mutant then gets its own
+copy of that snapshot. The script checks that the line still contains the old
+text exactly, replaces it with the new text, builds each test and runs it. A
+row recorded as ``equivalent`` runs its miter instead, through
+``dv/mutants/equiv/prove.sh`` on an unchanged copy. ``run.sh clean`` runs every
+test of the table on an unchanged copy, and all of them must pass there.
 
-=============== =========================================================
-result          condition
-=============== =========================================================
-killed          a test exits non-zero or prints a line starting with
-                ``FAIL``, ``%Error`` or ``%Fatal``, which includes a failed
-                assertion and the harness cycle watchdog
-survived        every test passes
-build error     the copy does not build, which is no kill
-line gone       the line no longer holds the old text, which is no kill
-timeout         a test runs past ``MUTANT_TIMEOUT`` seconds of wall clock,
-                which is no kill. A unit bench is built before its run is
-                timed, so the limit covers the run alone
-=============== =========================================================
+================= =========================================================
+result            condition
+================= =========================================================
+killed            a test exits non-zero or prints a line starting with
+                  ``FAIL``, ``%Error`` or ``%Fatal``, which includes a failed
+                  assertion and the harness cycle watchdog
+survived          every test passes
+proved equivalent the miter of a row recorded as ``equivalent`` passes
+proof failed      that miter fails, does not finish, or runs past
+                  ``MUTANT_TIMEOUT``
+build error       the copy does not build, which is no kill
+line gone         the line no longer holds the old text, which is no kill
+timeout           a test runs past ``MUTANT_TIMEOUT`` seconds of wall clock,
+                  which is no kill. A unit bench is built before its run is
+                  timed, so the limit covers the run alone
+================= =========================================================
 
 Once a row is decided, the builds of its copy are removed and its logs stay,
 so the disk holds at most ``MUTANT_JOBS`` builds at a time.
 
 The script prints one line per mutant and then
-``N killed, N survived, N not run``. It exits non-zero when a mutant was not
-run, or when a survivor is neither waived, proved equivalent, nor recorded as
-``survived`` in the table. A row recorded as ``survived`` is an open finding
-listed among the known issues of the README, in the same way as a failing run
-in ``dv/tests/known_failing.txt``, and the script names it as a known
-survivor. A row recorded as killed that survives fails the target.
+``N killed, N proved equivalent, N survived, N not run``, and ``.ci/run``
+copies these lines into its output. The script fails when a row was not run,
+when a proof failed, or when a survivor is neither waived nor recorded as
+``survived``. A row recorded as ``survived`` would be an open finding listed
+among the known issues of the README, and the script names it as a known
+survivor. No row has that status at present. A row recorded as killed that survives
+fails the target.
 
 ================== =================== ==========================================
 variable           default             meaning
 ================== =================== ==========================================
 ``MUTANT_JOBS``    4                   mutants run at the same time
 ``MUTANT_THREADS`` 2                   build threads per mutant
-``MUTANT_TIMEOUT`` 1200                wall-clock limit of one test run, seconds
+``MUTANT_TIMEOUT`` 1200                wall-clock limit of one test run or
+                                       proof, seconds
 ``MUTANT_ROOT``    ``build/mutants``   folder of the copies
 ``SPIKE``          ``.venv/bin/spike`` Spike binary for the harness
 ================== =================== ==========================================
 
 A survivor first gets another existing test. If none kills it, it gets a new
-directed test, or it is proved equivalent with ``eqy`` or ``mcy``. At most two
-rows can be waived, each with its reason in the note column.
+directed test, or it is proved equivalent by a miter. At most two rows can be
+waived, each with its reason in the note column.
 
 Results
 -------
 
-Every row of the table, together with ``run.sh clean``, was run once with
-``MUTANT_JOBS=3`` and ``MUTANT_THREADS=2`` on an 8-core machine that other
-builds shared (load average 11 to 20). The run took 44 minutes 28 seconds of
-wall clock, of which the clean copy took 22 minutes 34 seconds in one of the
-three slots. On the clean copy every test passed except ``decode-smoke``,
-whose bench did not yet drive the trap value that the fetch block now
-carries. The bench was fixed, and its three seeds pass on the unchanged
-design. Rows 15, 19, 26, 27 and 29 started after the fix and ran with it,
-and rows 1, 2 and 11 were run again with it. All eight are killed by an
-assertion or a compare of the bench.
+The table holds 52 rows, 27 of control and 25 of datapath lines.
 
-======= ======= ====== ======== ======== =======
-unit    control data   killed   survived waived
-======= ======= ====== ======== ======== =======
-bpu     7       7      12       1        1
-ctrl    4       2      5        0        1
-decode  4       9      13       0        0
-fetch   5       3      8        0        0
-ftq     1       0      1        0        0
-uoc     6       5      10       1        0
-total   27      26     49       2        2
-======= ======= ====== ======== ======== =======
+======= ======= ====== ======== ========== ========
+unit    control data   killed   equivalent waived
+======= ======= ====== ======== ========== ========
+bpu     7       7      12       1          1
+ctrl    4       2      5        0          1
+decode  4       9      13       0          0
+fetch   5       3      8        0          0
+ftq     1       0      1        0          0
+uoc     6       4      9        1          0
+total   27      25     48       2          2
+======= ======= ====== ======== ========== ========
 
-No row ran into the time limit, and row 38 did not build. Two survivors were
-open after that run (rows 33 and 49), and a third (row 39) after the rerun
-below. All three are recorded as ``survived`` and listed as known issues.
-
-============ ===== ================================
-test kind    rows  seconds per row, build and run
-============ ===== ================================
-harness      5     258 to 533
-tb-uoc       11    167 to 246
-tb-icache    4     81 to 195
-decode-smoke 8     52 to 204
-tb-decode    5     50 to 86
-bpu-tb       5     50 to 72
-ftq-smoke    6     18 to 52
-tb-succ      3     20 to 50
-case         5     10 to 42
-fetch-smoke  1     29
-============ ===== ================================
+The first full run of the table took 44 minutes 28 seconds with
+``MUTANT_JOBS=3`` and ``MUTANT_THREADS=2`` on a shared machine. Rows 33, 48
+and 49 survived it, row 39 survived a rerun after the victim choice of the
+micro-op cache changed, and row 38 did not build. ``decode-smoke`` failed on
+the clean copy at first, because its bench did not yet drive the trap value of
+the fetch block. The bench was fixed, and rows 1, 2, 11, 15, 19, 26, 27 and
+29 ran with it.
 
 These rows survived the test first named for them and are killed by the test
 below.
@@ -265,66 +271,27 @@ id  fault                                            test that kills it
 20  a full micro-BTB always replaces entry 0         ``tb_ubtb_victim.sv``, which checks that
                                                      the entry used last survives a
                                                      replacement
-39  the round-robin way of a build write stays at    the harness on ``sw/uoc_half.elf`` with
-    way 0, which ``tb-uoc`` passes                   ``--expect-hit-rate 95`` (86.0 percent)
 48  the folded-history mask of ``nfe_tage_hist`` is  the harness with ``--random 5000``, where
     one bit wider, which ``bpu-tb`` passes           the history checker sees folds that no
                                                      longer match the history buffer
+57  the round-robin pointer of the micro-op cache    ``tb-uoc-replace``, whose first new
+    build stays at way 0, which ``tb-uoc`` and the   window already misses
+    harness on ``sw/uoc_half.elf`` pass
 === ================================================ ========================================
 
 Row 43 is killed by ``bpu-tb``. The harness on ``sw/indirect.elf`` (seed 1,
 ``--resolve 8:40 --ready 70``) kills it as well, at the first prediction that
 the model's indirect table makes and the RTL does not.
 
-The open survivors are listed below with what is known of each.
+Replacement order
+~~~~~~~~~~~~~~~~~
 
-=== ===========================================================================
-id  state
-=== ===========================================================================
-33  ``fill_q`` is read only while ``open_q`` is set, and the one branch that
-    sets ``open_q`` writes ``fill_q`` as well, so its reset value is never
-    seen and the mutant is believed equivalent. An ``eqy`` run over a flat
-    wrapper of ``nfe_uoc_build`` did not get past partitioning within ten
-    minutes, and the SymbiYosys miter of the next section did
-    not finish either.
-49  every BTB bank is read in a lookup cycle, and the bank of the lookup set
-    also in a cycle without one. ``bpu-tb`` and the harness runs with ``--random
-    5000 --seed 7 --interrupts 20 --debug-halts 5``, with
-    ``tight_loop_stall.elf --seed 14 --ready 20`` and with ``--random 20000
-    --seed 6 --ready 60 --resolve 2:12`` pass with it. It is
-    believed equivalent at the ports of ``nfe_bpu``, because s1 reads only
-    the bank of the previous lookup, ``s0_wr`` implies ``s0_lookup`` (a bank
-    conflict stalls s0), and a write still takes its macro. No ``eqy`` proof
-    was run, since it would need that invariant of ``nfe_bpu``.
-=== ===========================================================================
-
-The rows that moved with the build stage changes (32, 33, 39 and 40) were run
-again with ``MUTANT_JOBS=3 MUTANT_THREADS=2 dv/mutants/run.sh 32 33 39 40``.
-
-=== ================================ ======= =========================================
-id  test                             seconds result
-=== ================================ ======= =========================================
-32  ``tb-uoc``                       190     killed
-33  ``tb-uoc``                       197     survived, as before
-39  harness on ``sw/uoc_half.elf``   201     survived, hit rate 95.75 percent
-40  ``tb-uoc``                       166     killed
-=== ================================ ======= =========================================
-
-Row 39 is no longer killed. The victim choice now prefers an invalid way, a
-chain line and a line not streamed since it was written, and falls back to
-the round-robin order only among the rest, so a round-robin pointer stuck at
-way 0 keeps the hit rate of ``sw/uoc_half.elf`` above 95 percent. ``tb-uoc``
-(``MUTANT_TEST=tb-uoc``, 178 seconds) does not kill it either. The counts of
-the results table above are those of the full run, before row 41 was removed
-and row 39 survived.
-
-Two directed cases of the micro-op cache testbench now check the replacement
+Two directed cases of the micro-op cache testbench check the replacement
 order at the ports of ``nfe_uoc``. ``make tb-uoc-replace`` builds the
-testbench at 64 sets and runs only these cases in 6 seconds, and ``make
-test`` runs the target at 64 and 16 sets. ``make tb-uoc`` runs the
-round-robin case at both sizes with the other directed cases. The windows lie
-4 KiB apart, so they share one set at every size, and each block fills exactly
-one line.
+testbench at 64 sets and runs only these cases, and ``make test`` runs the
+target at 64 and 16 sets. ``make tb-uoc`` runs the round-robin case at both
+sizes with the other directed cases. The windows lie 4 KiB apart, so they
+share one set at every size, and each block fills exactly one line.
 
 =========================== ====================================================
 case                        sequence and expected result
@@ -341,66 +308,37 @@ case                        sequence and expected result
 =========================== ====================================================
 
 Each step of the aging case starts from FENCE.I, and neither case depends on
-where the pointer stands before the fill. The rows of ``nfe_uoc_build.sv``
-were run against the new target with ``MUTANT_TEST=tb-uoc-replace
-MUTANT_JOBS=1 MUTANT_THREADS=3``. The times include the build of one size.
+where the pointer stands before the fill. The aging case found that the victim
+search wrapped its way index at 8 rather than at the way count, so that with
+the pointer at 3 to 5 a line write waited for the next redirect although a way
+was free. The search was fixed, and both cases pass at 64 and 16 sets.
+``MUTANT_JOBS=3 MUTANT_THREADS=2 dv/mutants/run.sh 57`` kills row 57 in 217
+seconds, including the build of one size.
 
-=== ======= =====================================================================
-id  seconds result
-=== ======= =====================================================================
-32  146     killed, both cases fail
-33  143     only ``uoc_replace_aging`` fails, at the same block as on the
-            unchanged design, so this is no kill
-39  131     killed, both cases fail
-40  171     killed, both cases fail
-=== ======= =====================================================================
+Waived rows
+~~~~~~~~~~~
 
-With ``TB_UOC_REPLACE_CASES=uoc_replace_round_robin`` added to the test, row
-39 is killed by the round-robin case alone in 140 seconds. The first new
-window already misses (cycle 531), since with the pointer held at way 0 the
-new lines keep taking one way.
+Both waived faults change the design only for BTB contents that training
+never writes. Each also has a miter that proves it equivalent by k-induction
+under that property of the BTB contents, assumed at the input where the
+mutated logic reads them. A bound checker asserts the same property in every
+simulation, but no proof covers it, because that would take an invariant over
+every way and set of the BTB macros and the metadata that the FTQ holds. The
+rows therefore stay waived. ``make mutants-equiv MUTANT_IDS="4 28"`` runs the
+two miters.
 
-On the unchanged design ``uoc_replace_round_robin`` passes at both sizes.
-``uoc_replace_aging`` fails at both sizes for k of 2, 3, 5 and 6. In those
-steps the last window is never written although one way is unused, because
-the victim search overflows its way index at six ways (see the known issues of
-the README). The testbench trace shows that the steps which pass are those in
-which the pointer stands at 1 or 2 for that write, and both cases pass in a
-scratch copy of the testbench built at four ways, which is not kept. Row 39
-therefore keeps its harness test and stays ``survived`` until the search is fixed, and
-``tb-uoc-replace`` is listed in ``dv/tests/known_failing.txt`` until then.
-
-Equivalence proofs
-------------------
-
-A survivor that is believed equivalent is checked by a miter under
-``dv/mutants/equiv``. ``dv/mutants/equiv/prove.sh ID...`` (or ``make
-mutants-equiv MUTANT_IDS=ID``) applies the row of the table to a copy of its
-file under ``build/equiv``, renames the module to ``<module>_mutant`` and runs
-SymbiYosys on ``equiv/<ID>.sby``. The formal top instantiates the original and
-the mutated module on the same inputs and asserts that every output is equal
-in every cycle. Both copies start from one arbitrary state, and the first
-cycle is held in reset. Only an unbounded result (k-induction or PDR) counts
-as a proof. The module line of the file may carry a parameter list, as in
-``module nfe_bpu #(``, and only the name is changed.
-
-The miter of row 33 (``nfe_uoc_build_equiv_top.sv``, SETS of 64) adds two
-assertions on the paired state, so that the induction closes: every register
-of the two copies other than ``fill_q`` is equal, and ``fill_q`` is equal
-while ``open_q`` is set. The interface signals are driven from ports of the
-formal top, because interface signals that are left undriven become separate
-free inputs of each copy.
-
-Rows 4 and 28 differ from the design only for BTB contents that training
-never writes, so each miter assumes a property of those contents at the
-input where the mutated logic reads them. The assumption is made from the
-second cycle on, since the first is the reset cycle that starts from an
-arbitrary state, and later resets are free inputs of the miter. Each
-assumption is asserted in the same form by a bound checker, in every cycle
-after the first reset cycle and in reset as well, so every simulation that
-loads the checker tests it. It is not proved, because that would take an
-invariant over every way and set of the BTB macros and over the metadata
-that the FTQ holds.
+=== =========================================================================
+id  reason for the waiver
+=== =========================================================================
+4   ``insert_slot`` compares the end offsets of two valid slots. The two valid
+    slots of a BTB entry never share an end offset, because a branch is
+    inserted only when it matched neither slot, so ``>=`` and ``>`` keep the
+    same slot.
+28  The compare with the block limit changes only for a slot that ends exactly
+    at the limit. Training writes a slot only with an end offset below the
+    limit of its start, and starts that share a BTB entry share their limit,
+    because set and tag hold start bits 30 to 1.
+=== =========================================================================
 
 ======== ==================== ============================================ ==================================
 id       miter                assumption                                   checker assertion
@@ -413,119 +351,135 @@ id       miter                assumption                                   check
                               ``block_limit`` of the s1 start
 ======== ==================== ============================================ ==================================
 
-``nfe_bpu_chk`` also asserts the property of row 4 on the entry that hits in
-s1 (``a_hit_slot_ends_differ``), where the FTQ metadata is taken from.
-
-With the three assertions in place, ``bpu-tb``, ``ftq-smoke`` and these
-harness runs pass:
-
-================================================================================================= =======
-harness arguments                                                                                 seconds
-================================================================================================= =======
-``--random 5000 --seed 7 --interrupts 20 --debug-halts 5``                                        8
-``--random 5000 --seed 8 --reset-at 1500,4000``                                                   9
-``--random 20000 --seed 5``                                                                       11
-``--random 20000 --seed 6 --ready 60 --resolve 2:12``                                             11
-``--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70``                                     17
-``--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70``                                      37
-``--elf obj/cases/branch_straddle_page.elf --seed 7``                                             3
-``--elf obj/cases/one_parcel_block_page_end.elf --seed 9``                                        2
-``--elf obj/cases/exception_interrupt_block_start.elf --seed 8 --interrupts 40 --debug-halts 10`` 5
-================================================================================================= =======
-
-Each assertion fails as expected in a copy of its bench that writes a
-violating entry: ``bpu-tb`` with an entry for ``0x1ff8`` (limit 4 parcels)
-whose slots both end at parcel 4 fails ``a_hit_slot_ends_differ``, and with
-the second slot ending at parcel 2 it fails ``a_hit_slots_in_limit``.
-``ftq-smoke`` with a second valid slot at the end of the first fails the
-assertion of ``nfe_ctrl_chk``. The runs do not count how often the
+Each assumption is made from the second cycle on, since the first is the reset
+cycle that starts from an arbitrary state, and the checker asserts it in every
+cycle after the first reset cycle, in reset as well. ``nfe_bpu_chk`` also
+asserts the property of row 4 on the entry that hits in s1, which is where the
+FTQ metadata comes from. With the assertions in place ``bpu-tb``,
+``ftq-smoke`` and nine harness runs passed (``--random 5000 --seed 7
+--interrupts 20 --debug-halts 5``, ``--random 5000 --seed 8 --reset-at
+1500,4000``, ``--random 20000`` with seeds 5 and 6, calltree, indirect,
+``branch_straddle_page``, ``one_parcel_block_page_end`` and
+``exception_interrupt_block_start``). Each assertion fails in a copy of its
+bench that writes a violating entry. The runs do not count how often the
 antecedents were met.
 
 Both miters compare the enables of every output in every cycle and the
 address and data fields only while their enable is set, since the receiving
-unit reads them only then. For row 4 these are the BTB, bimodal, tagged and
-indirect writes, per slot where the write enable is per slot. For row 28
-they are ``s1_pred`` and ``s1_meta``, which the FTQ and the successor table
-read only with ``s1_wr``. The stage 3 registers of ``nfe_ctrl_train`` load
-in the reset cycle from whatever ``outcome_q`` holds, so without this rule
-the two copies differ there with no write enabled.
+unit reads them only then. The miter of row 28 replaces ``nfe_btb``,
+``nfe_tage``, ``nfe_ras_ind``, ``nfe_ubtb``, ``nfe_succ`` and ``nfe_tage_hist``
+by the empty modules of ``nfe_bpu_equiv_stubs.sv``, whose outputs are free and
+equal in the two copies, and asserts that their inputs are equal, so the
+result holds for any behaviour of those units that meets the assumption.
+Undefined bits of the netlist are set to 0 in both copies.
 
-The miter of row 28 replaces ``nfe_btb``, ``nfe_tage``, ``nfe_ras_ind``,
-``nfe_ubtb``, ``nfe_succ`` and ``nfe_tage_hist`` by the empty modules of
-``nfe_bpu_equiv_stubs.sv``. The outputs of each are free in every cycle and
-assumed equal in the two copies, and the miter asserts that their inputs are
-equal, so the first cycle in which the copies would feed a unit differently
-fails the proof. Four data inputs are compared only with their enable, as
-the units read them only then: the micro-BTB write fields with ``wr_i``, the
-override update of ``nfe_tage_hist`` with ``override_i``, the return-stack
-push address with ``push_i`` and the successor hint with ``override_i``. The
-proof therefore holds for any behaviour of the six units that meets the
-assumption, and it does not depend on the sizes of their arrays. ``in_limit`` of ``s1_q``
-is the one register that differs between the copies, so the miter asserts
-that either both copies hold the same mask or each holds its own compare
-with the stored limit, and that the stored limit is ``block_limit`` of the
-stored start.
-
-Undefined bits of the netlist are set to 0 in both copies before the proof.
-Free values would differ between the copies and fail the miter wherever the
-design itself reads an undefined bit, and ``nfe_ctrl_train`` does so (see
-the known issues of the README). In the row 28 miter this is done after the
-outputs of the empty modules have been made free.
-
-=== ====================================================================
+=== ==========================================================================
 id  result
-=== ====================================================================
-4   Proved by k-induction at depth 3 with ``smtbmc yices``, in 25 to 90
-    seconds over four runs on the shared machine. Without the assumption,
-    a run at depth 5 fails its base case at step 4. A different fault on
-    the same line (``>=`` to ``<=``) fails the base case at step 4 as well.
-28  Proved by k-induction at depth 2 with ``smtbmc yices``, in 22 to 66
-    seconds over three runs on the shared machine. Without the assumption,
-    a run at depth 6 fails its base case in the first cycle with a block in
-    s1. Its start lies 16 bytes before a page end, so its limit is 8
-    parcels, and the entry that hits has a slot ending at parcel 8. A fault
-    in the compare of a slot end with ``ft`` (line 376, ``<`` to ``<=``)
-    fails the base case at depth 4 in the reset cycle, whose arbitrary
-    start state has ``s1_valid_q`` set.
-33  The miter did not finish, so the row stays ``survived``. Elaboration
-    takes about four minutes. With ``smtbmc yices`` at depth 2 neither the
-    base case nor the induction step had returned when the run was stopped
-    after 20 minutes. With ``smtbmc bitwuzla`` at depth 2 the base case
-    passed in 49 seconds, which is a bounded result and no proof, and the
-    induction step had not returned when the run was stopped after 21 minutes. A run at depth 1
-    failed its induction step, which at that depth assumes no earlier
-    assertion, so it says nothing about the miter. The bitwuzla runs used
-    copies of ``33.sby`` with the engine and depth changed. Every run shared a
-    loaded machine (load average above 20).
-49  No miter was written for this row. It cannot be proved at the ports of
-    ``nfe_btb``, because in a cycle without a lookup the mutant reads the
-    bank of ``lookup_start_i``, and a free ``s1_start_i`` can select that
-    bank in the next cycle. A miter at the ports of ``nfe_bpu`` holds two
-    copies of the BTB, TAGE and indirect arrays, and its induction needs
-    the contents of each pair of arrays to be equal. That invariant was not
-    written, and the row stays ``survived``.
-=== ====================================================================
+=== ==========================================================================
+4   PASS by k-induction at depth 3 with ``smtbmc yices``, 25 to 90 seconds.
+    Without the assumption, a run at depth 5 fails its base case at step 4,
+    and so does a different fault on the same line (``>=`` to ``<=``).
+28  PASS by k-induction at depth 2 with ``smtbmc yices``, 22 to 66 seconds.
+    Without the assumption, a run at depth 6 fails its base case in the first
+    cycle with a block in s1, whose start lies 16 bytes before a page end and
+    whose entry has a slot ending at the limit of 8 parcels. A fault in the
+    compare of a slot end with ``ft`` (``<`` to ``<=``) fails at depth 4.
+=== ==========================================================================
 
-No row is waived. Rows 4 and 28 were waived by reasoning in the full run
-above and are now proved equivalent by the miters of this section, under the
-assumptions that the checkers assert.
+Equivalence proofs
+------------------
 
-The rows of ``nfe_bpu`` and ``nfe_ubtb`` from the first draw are checked by the
-harness or by directed testbenches. ``bpu-tb`` failed on the unchanged design
-when they were drawn, and it passes now. The ``tb-ftq`` target also failed on
-the unchanged design at the first draw, so the FTQ row uses ``ftq-smoke``.
-Rows in ``rtl/uoc`` were drawn while that unit was still being changed, so
-their line numbers can move again.
+A row recorded as ``equivalent`` is settled by a miter under
+``dv/mutants/equiv``. ``dv/mutants/equiv/prove.sh ID...`` (or ``make
+mutants-equiv MUTANT_IDS=ID``) applies the row of the table to a copy of its
+file under ``build/equiv``, renames the module to ``<module>_mutant`` and runs
+SymbiYosys on ``equiv/<ID>.sby``. The formal top instantiates the original and
+the mutated module on the same inputs and asserts that their outputs are
+equal. Both copies start from one arbitrary state, and the first cycle is held
+in reset. Only an unbounded result (k-induction or PDR) counts as a proof.
+Each miter was also shown to fail on a fault that is not equivalent.
+
+Row 33
+~~~~~~
+
+The mutant resets ``fill_q`` of ``nfe_uoc_build`` to all ones.
+``fill_q`` is read only while ``open_q`` is set, and every branch that sets
+``open_q`` writes ``fill_q`` as well, so the reset value is never seen.
+
+The miter (``nfe_uoc_build_equiv_top.sv``) runs at the default size, SETS 64
+and WAYS 6. It holds the paired state as immediate assertions in the cycle
+itself, one per register and one per field of ``rec_q``, ``held_q``,
+``wrec_q`` and ``prec_q``: every register of the two copies is equal, except
+``fill_q``, which is equal while ``open_q`` is set. The invariant is then
+1-inductive, and each check is an equality of two state variables. The
+outputs are compared field by field at each clock edge. The interface signals
+are driven from ports of the formal top, because interface signals that are
+left undriven become separate free inputs of each copy.
+
+``33.sby`` sets undriven bits to 0 in both copies (``setundef -undriven
+-zero``) rather than to a free value in each. These bits are of two kinds, as
+read from the netlist and the RTL and not checked by a tool: the values that
+the frontend gives loop and function temporaries on paths that do not assign
+them, which no later multiplexer selects, and the entries past WAYS of
+``ready_ways``, ``usable``, ``bc_tag_i`` and ``bc_valid_i``, which the
+round-robin search reads only from the arbitrary first state. With a free
+value in each copy the goals on the line write outputs and the block totals
+did not return within 60 seconds each.
+
+The miter passes by k-induction at depth 1 with ``smtbmc bitwuzla``, in 224
+seconds at a load average of 3 to 8, most of it the induction step. With
+``smtbmc yices`` and ``boolector`` the induction step had not returned after
+5 and 4 minutes, and ``abc pdr``, ``eqy`` and ``equiv_induct`` gave no
+result within 15 to 18 minutes. The miter fails its base case at step 1 with
+``open_q <= 1'b1;`` in place of the row's fault, and with ``assign age_set_o
+= ~set;``.
+
+Row 49
+~~~~~~
+
+The mutant makes every BTB bank read in a lookup cycle, and the bank of the
+lookup set read in a cycle without one as well. It is not equivalent at the
+ports of ``nfe_btb``. When a lookup meets a training write into its bank, the
+written way reads nothing in either copy, and the mutant's output register
+still holds the word of an extra read from an earlier cycle, which the next
+cycle shows if ``s1_start_i`` selects the bank. ``nfe_bpu`` never does this,
+because such a write is a bank conflict, which drops the lookup and stalls s0.
+
+Its miter (``nfe_btb_equiv_top.sv``) therefore holds two parts, which one
+SymbiYosys run proves together:
+
+* ``nfe_btb`` and the mutant on shared free inputs. The outputs are asserted
+  equal in every cycle whose ``s1_start_i`` is the start of a lookup of the
+  previous cycle that no BTB write shared a bank with, and ``set_valid_o`` and
+  the valid flags in every cycle.
+* ``nfe_bpu`` with its interfaces driven from free ports. An assertion states
+  that every cycle with ``s1_valid_q`` set follows such a lookup of
+  ``s1_q.start``. The BPU checker holds the same rule as a concurrent
+  assertion (``a_s1_btb_lookup``).
+
+Both parts use ``nfe_ram_1rw_free.sv`` in place of ``nfe_ram_1rw``. It holds
+no contents and loads a free word into its output register on each read. The
+miter assumes that two paired macros that read one address in one cycle load
+one word, and asserts that the writes of the pair (enable, address and data)
+are equal in every cycle, so the pair always holds one content. The proof runs
+at the full sizes of ``nfe_pkg``.
+
+Together the two parts show that the BTB outputs of the mutant equal those of
+the original in every cycle of ``nfe_bpu`` with ``s1_valid_q`` set. That the
+outputs matter in no other cycle was checked by reading ``nfe_bpu`` and not
+by a tool. They feed only the s1 prediction, which reaches the state of the
+BPU through ``s1_override`` and the return-stack push and pop, all gated by
+``s1_live``, and its ports through ``s1_pred`` and ``s1_meta``, which the
+specification defines only while ``s1_wr`` is high.
+
+The miter passes by k-induction at depth 2 with ``smtbmc bitwuzla`` in 57
+seconds (106 seconds beside another proof). With ``smtbmc yices`` the first
+part alone took 9 minutes 44 seconds. The miter fails at step 1 when the
+mutant line is changed to ``lookup_i && (lookup_bank != BANK_W'(bank))``, and
+it fails on the lookup rule of the BPU (at step 3 of a bounded run) when
+``bank_conflict`` is removed from ``s0_stall`` in a copy of ``nfe_bpu.sv``.
 
 CI time
 -------
 
-The mutant step of ``.ci/run`` runs every row with the defaults
-(``MUTANT_JOBS=4``). The rows alone took 6,551 seconds of slot time in the run
-above, which is about 27 minutes at four slots on a shared machine, so the step does not fit in a
-30-minute CI beside the other steps. The harness rows cost the most, since
-each builds the whole harness, and the ``tb-uoc`` rows come next, since each
-builds two cache sizes. Neither of the following has been tried yet: giving
-a harness row a unit bench that kills it equally (``bpu-tb`` now passes on
-the unchanged design), and running ``tb-uoc`` rows at one cache size when
-that size alone kills them.
+CI_TIME

@@ -1,5 +1,3 @@
-# row 33 at the default size (SETS 64, WAYS 6); the invariant is 1-inductive, so depth 1.
-# Undriven bits are 0 in both copies rather than free in each: see doc/mutants.rst
 [options]
 mode prove
 depth 1

@@ -66,7 +66,7 @@ Software sees the stall event numbers and fault causes in `include/nfe_regs.h`.
 The test command used by CI is `bash .ci/run`. It installs the Debian packages
 it needs and Spike into `.venv`, runs the proofs beside lint and elab before
 any build loads the machine, then the unit and top-level tests beside the
-parameter sweeps, coverage and the mutant table. The soak runs, synthesis,
+parameter sweeps, and last coverage and the mutant table. The soak runs, synthesis,
 layout and the Murphi models run outside CI.
 
 No verdict depends on the machine's load. The harness stops a run at its own
@@ -87,7 +87,8 @@ the known issues the longest proof took 59 s, the longest harness run
 | `make sweep P=UOC_SETS V="16 64"` | builds and runs the sweep tests of `dv/tests/cases/sweep_runs.txt` at each value |
 | `make formal` | SymbiYosys proofs of FTQ ordering and progress, training latency, queue integrity and micro-op cache inclusion |
 | `make coverage` | line and branch coverage of the RTL from the runs of `dv/tests/cases/coverage_runs.txt` and two unit benches, fails below 90% |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy and runs its test |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy and runs its test, or its equivalence miter for a row recorded as equivalent |
+| `make mutants-equiv` | the equivalence miters of `dv/mutants/equiv` alone |
 | `make model` | runs the Murphi inclusion models (outside CI, needs Debian's rumur) |
 | `make synth` | OpenROAD-flow-scripts synthesis on ASAP7 with `syn/config.mk`, then OpenSTA at the slow corner (outside CI) |
 | `make pnr` | the whole flow (outside CI, not completed, see the known issues) |
@@ -145,7 +146,6 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | redirect latency on a micro-op cache hit reaches 7 to 9 cycles in some random runs (target 5) | not analysed; every redirect of the delivery and calltree runs takes 5 |
 | synthesis misses 400 MHz at the slow corner after two attempts (best -340.3 ps) | the remaining path runs from `satp_i`, which carries a 40% input delay, through the ASID match of the ITLB into the I-cache; registering satp's ASID and mode in nfe_itlb would remove it. The ITLB answer has been registered since, but the merged design (with the micro-op cache and the tagged tables) has not completed synthesis, so its timing is not known. `make synth` maps nfe_icache and nfe_uopq without ABC's choice computation, which did not finish on them, and the design has about a million cells, mostly flop arrays behind wide multiplexers |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
-| three of the 52 mutant rows are recorded as survived (rows 33, 39 and 49) | row 33 (a reset value never read) and row 49 (extra BTB macro reads whose data is never used) are believed equivalent, but their miters did not finish; row 39 (a stuck replacement pointer in the micro-op cache) no longer lowers the hit rate below its test's threshold since the victim choice changed. The replacement order cases of `make tb-uoc-replace` kill it, but one of them fails on the unchanged design because of the victim search below, so the row stays recorded as survived. `make mutants` reports them as known survivors; any other survivor fails it |
 | the whole CI run took 86.2 minutes (5,175 s), against an aim of 30 | measured by `.ci/run` on a clean clone of this release, before its last edits of documentation, with an empty HOME on the otherwise idle 8-core machine, which ended with 226 passed, 0 failed. The proofs, lint and elaboration ended by minute 4, the build by minute 10, the tests and sweeps by minute 27 and coverage by minute 39, and the mutant rows took the rest. The unit benches of `make test` run one after another, the sweeps build six harnesses at once with four jobs each, and the mutant rows build their tests with one job each, so most of the time goes to builds |
 | `--random 20000 --seed 502 --resolve 60:120 --ready 90` fails its ITLB-miss event check in the `UOC_SETS` 16 and `FTQ_DEPTH` 16 and 64 builds | the event was high for 2 cycles of a walk of 6, where the harness expects at least the walk's length less one; not analysed, listed as a failing run |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
@@ -177,5 +177,5 @@ runs, none of which fails a test:
 | the FTQ proofs run at depths 16 and 20 only, the queue proof runs at a depth of 14 and carries one payload bit, and the micro-op cache proof runs at two ways and is bounded at 8 cycles without the data macros and stream stage | the first line write is reachable in cycle 6, so the bound never reaches the removal of a line that was already valid; see `doc/formal.rst` |
 | a unit bench of `make test` has no time limit of its own, and a harness run blocked in a call does not use processor time | it would hold CI until the run's overall time limit, which fails it |
 | the `ftq-smoke` bench of the mutant table takes Verilator's default seed | its runs repeat only while that default stays fixed |
-| mutants 4 and 28 are proved equivalent by k-induction only under an assumption on the BTB entries that hit, which is asserted by `nfe_ctrl_chk` and `nfe_bpu_chk` in simulation and not proved | the proofs cover only runs in which the assumption holds; every bench and harness run that loads those checkers tests it |
-| the TAGE allocation search of `nfe_ctrl_train` ORs all eight bits of `free`, of which only the first `TAGE_TABLES` are assigned, so at six tables `any_free` reads two undefined bits | Yosys sees them as undefined, and a tool that resolves either to 1 skips the rule that lowers the useful counters when no table can allocate; found in the mutant miter's netlist, not by a failing test. Assigning `free` as a whole before the loop would fix it |
+| mutants 4 and 28 are waived; their miters prove them equivalent only under an assumption on the BTB entries that hit, which `nfe_ctrl_chk` and `nfe_bpu_chk` assert in simulation and no proof covers | the assumption would need an invariant over every way and set of the BTB and over the FTQ metadata; see `doc/mutants.rst` |
+| the proof of mutant row 49 covers the BTB outputs in the cycles after a lookup, and that `nfe_bpu` uses them in no other cycle rests on reading | a miter of two whole copies of `nfe_bpu` would hold two copies of every prediction array |
