@@ -485,7 +485,7 @@ CI time
 The mutant step of ``.ci/run`` runs every row with ``MUTANT_JOBS`` set to the
 number of cores and ``MUTANT_THREADS=1``. In the clean-clone run given in the
 README (8 cores, with a synthesis running beside it) the step took about 21
-minutes. The five harness rows took 361 to 478 seconds each, since each builds
+minutes. The six harness rows took 361 to 478 seconds each, since each builds
 the whole harness, the nine ``tb-uoc`` rows 370 to 426 seconds, and every
 other row less than 150 seconds. Row 33 still ran its ``tb-uoc`` test there,
 because it was recorded as equivalent only after that run. Its miter took 599
