@@ -484,10 +484,10 @@ CI time
 
 The mutant step of ``.ci/run`` runs every row with ``MUTANT_JOBS`` set to the
 number of cores and ``MUTANT_THREADS=1``. In the clean-clone run given in the
-README (8 cores, with a synthesis running beside it) the step took about 21
-minutes. The six harness rows took 361 to 478 seconds each, since each builds
-the whole harness, the nine ``tb-uoc`` rows 370 to 426 seconds, and every
-other row less than 150 seconds. Row 33 still ran its ``tb-uoc`` test there,
-because it was recorded as equivalent only after that run. Its miter took 599
-seconds on its own at a load average of 20 to 28, against 224 seconds at a
-load average of 3 to 8, and ``MUTANT_TIMEOUT`` bounds it at 1,200 seconds.
+README (8 cores, with a synthesis running beside it) the step took about 25
+minutes. The six harness rows took 479 to 607 seconds each, since each builds
+the whole harness, the nine ``tb-uoc`` rows up to 525 seconds, the miters of
+rows 33 and 49 took 271 and 57 seconds, and every other row less than 200
+seconds. The miter of row 33 took 224 seconds alone at a load average of 3 to
+8 and 599 seconds at 20 to 28, and ``MUTANT_TIMEOUT`` bounds it at 1,200
+seconds.

@@ -75,8 +75,8 @@ of processor time (`CPU_LIMIT`). The only wall-clock limits are those of a
 proof (540 s in `make formal`) and of a mutant's test run (`MUTANT_TIMEOUT`,
 1,200 s, with the build timed apart, which also bounds an equivalence
 proof). In the clean-clone run named among the known issues the longest proof
-of `make formal` took 68 s, the longest harness run 74 s and the longest
-mutant row 478 s with its build.
+of `make formal` took 44 s, the longest harness run 61 s and the longest
+mutant row 607 s with its build.
 
 | command | what it does |
 | --- | --- |
@@ -147,7 +147,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | redirect latency on a micro-op cache hit reaches 7 to 9 cycles in some random runs (target 5) | not analysed; every redirect of the delivery and calltree runs takes 5 |
 | synthesis misses 400 MHz at the slow corner after two attempts (best -340.3 ps) | the remaining path runs from `satp_i`, which carries a 40% input delay, through the ASID match of the ITLB into the I-cache; registering satp's ASID and mode in nfe_itlb would remove it. The ITLB answer has been registered since, but the merged design (with the micro-op cache and the tagged tables) has not completed synthesis, so its timing is not known. `make synth` maps nfe_icache and nfe_uopq without ABC's choice computation, which did not finish on them, and the design has about a million cells, mostly flop arrays behind wide multiplexers |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
-| the whole CI run took 52.6 minutes (3,158 s), against an aim of 30 | measured by `.ci/run` on a clean clone of this release, before mutant row 33 was recorded as equivalent and before its last edits of documentation, with an empty HOME on the 8-core machine while a synthesis ran beside it, which ended with 226 passed, 0 failed. The proofs, lint and elaboration ended by minute 4, the build by minute 8, the tests and sweeps by minute 25 and coverage by minute 31, and the mutant rows took the rest. The unit benches of `make test` run one after another, the sweeps build six harnesses at once with four jobs each, and each mutant row builds its own test with one job, so most of the time goes to builds |
+| the whole CI run took 52.2 minutes (3,130 s), against an aim of 30 | measured by `.ci/run` on a clean clone of this release, before its last edits of documentation, with an empty HOME on the 8-core machine while a synthesis ran beside it, which ended with 226 passed, 0 failed (mutants: 48 killed, 2 proved equivalent, 2 waived survivors, 0 not run). The proofs, lint and elaboration ended by minute 3, the build by minute 7, the tests and sweeps by minute 22 and coverage by minute 28, and the mutant rows took the rest. The unit benches of `make test` run one after another, the sweeps build six harnesses at once with four jobs each, and each mutant row builds its own test with one job, so most of the time goes to builds |
 | `--random 20000 --seed 502 --resolve 60:120 --ready 90` fails its ITLB-miss event check in some sweep builds | the event was high for 2 cycles of a walk of 7 or 8, where the harness expects at least the walk's length less one. In the clean-clone CI run below it failed in the `UOC_SETS` 64, `FTQ_DEPTH` 16 and `TAGE_TABLES` 4 and 8 builds and passed in the other two; before the micro-op cache victim search was fixed it failed in the `UOC_SETS` 16 and `FTQ_DEPTH` 16 and 64 builds. Not analysed, listed as a failing run |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
