@@ -145,7 +145,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | micro-op cache hit rate 93.41% and 92.16% on the half-capacity kernels with random entry offsets (target 95%) | sets that the loop overfills, and a footprint of 4-instruction blocks that needs more lines than the cache has while a line holds micro-ops of one window only; listed as failing runs |
 | sustained delivery of 3.27 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.55 on 128 blocks of 8 with gaps (targets 3.7 and 5.4) | the micro-op cache holds 44% and 50% of those loops, which need more lines than it has. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
 | redirect latency on a micro-op cache hit reaches 7 to 9 cycles in some random runs (target 5) | not analysed; every redirect of the delivery and calltree runs takes 5 |
-| synthesis misses 400 MHz at the slow corner after two attempts (best -340.3 ps) | the remaining path runs from `satp_i`, which carries a 40% input delay, through the ASID match of the ITLB into the I-cache; registering satp's ASID and mode in nfe_itlb would remove it. The ITLB answer has been registered since, but the merged design (with the micro-op cache and the tagged tables) has not completed synthesis, so its timing is not known. `make synth` maps nfe_icache and nfe_uopq without ABC's choice computation, which did not finish on them, and the design has about a million cells, mostly flop arrays behind wide multiplexers |
+| synthesis misses 400 MHz at the slow corner after two attempts (best -340.3 ps) | the remaining path runs from `satp_i`, which carries a 40% input delay, through the ASID match of the ITLB into the I-cache; registering satp's ASID and mode in nfe_itlb would remove it. The ITLB answer has been registered since, but the merged design (with the micro-op cache and the tagged tables) has not completed synthesis, so its timing is not known. A `make synth` of the release before this one reached `nfe_icache_tags` after 87 minutes, with 17 modules mapped by ABC, and was stopped after ABC had run on that module for another 85 minutes. The list of modules mapped without ABC choices does not name it. `make synth` maps nfe_icache and nfe_uopq without ABC's choice computation, which did not finish on them, and the design has about a million cells, mostly flop arrays behind wide multiplexers |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | the whole CI run took 52.2 minutes (3,130 s), against an aim of 30 | measured by `.ci/run` on a clean clone of this release, before its last edits of documentation, with an empty HOME on the 8-core machine while a synthesis ran beside it, which ended with 226 passed, 0 failed (mutants: 48 killed, 2 proved equivalent, 2 waived survivors, 0 not run). The proofs, lint and elaboration ended by minute 3, the build by minute 7, the tests and sweeps by minute 22 and coverage by minute 28, and the mutant rows took the rest. The unit benches of `make test` run one after another, the sweeps build six harnesses at once with four jobs each, and each mutant row builds its own test with one job, so most of the time goes to builds |
 | `--random 20000 --seed 502 --resolve 60:120 --ready 90` fails its ITLB-miss event check in some sweep builds | the event was high for 2 cycles of a walk of 7 or 8, where the harness expects at least the walk's length less one. In the clean-clone CI run below it failed in the `UOC_SETS` 64, `FTQ_DEPTH` 16 and `TAGE_TABLES` 4 and 8 builds and passed in the other two; before the micro-op cache victim search was fixed it failed in the `UOC_SETS` 16 and `FTQ_DEPTH` 16 and 64 builds. Not analysed, listed as a failing run |
