@@ -13,8 +13,6 @@ export SYNTH_HDL_FRONTEND = slang
 # drops only yosys's generic abc pass, the flow still maps every module with abc
 export SYNTH_ARGS = -noabc
 export SYNTH_SCRIPT = $(NFE_ROOT)/syn/synth.tcl
-# the I-cache tag array and the micro-op queue, mapped without abc choices
-export NFE_ABC_LIGHT = nfe_icache nfe_uopq
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 

@@ -1,17 +1,10 @@
-# abc's choice computation (&dch, &synch2) runs for hours on the modules in
-# NFE_ABC_LIGHT, whose wide flop arrays are read through large multiplexers, so
-# those are mapped by a script without choices and every other module by the
-# stock one
+# abc's choice computation (&dch, &synch2) in the stock script runs for hours
+# on modules with wide flop arrays behind large multiplexers, and the stock abc
+# pass maps one module at a time, so every module is mapped by a script
+# without choices
 proc abc {args} {
   set script [expr {[lsearch -exact $args -script] + 1}]
-  set light {}
-  set rest {*}
-  foreach module $::env(NFE_ABC_LIGHT) {
-    lappend light "$module\$*"
-    lappend rest "$module\$*" %d
-  }
-  yosys abc {*}$args {*}$rest
-  yosys abc {*}[lreplace $args $script $script $::env(NFE_ROOT)/syn/abc_light.script] {*}$light
+  yosys abc {*}[lreplace $args $script $script $::env(NFE_ROOT)/syn/abc_light.script]
 }
 
 source $::env(SCRIPTS_DIR)/synth.tcl
