@@ -580,10 +580,14 @@ The commit port carries up to six retired micro-ops per cycle with their FTQ
 index and a last-in-block flag. The training pointer takes one committed entry
 per cycle. ``nfe_ctrl`` computes the new BTB entry and counters from the
 entry's metadata, never from a new array read, and writes them exactly two
-cycles later. Unchanged entries are not written. The arrays are banked by
-block-start bits 6 to 5, so consecutive blocks rotate through the four banks,
-and a write that meets a lookup of its bank wins while the lookup is launched
-again in the next cycle.
+cycles later. Unchanged entries are not written. The BTB and the indirect
+table are banked by block-start bits 6 to 5, so consecutive blocks rotate
+through the four banks, and a write that meets a lookup of its bank wins while
+the lookup is launched again in the next cycle. The bimodal base and the
+tagged tables have a read port of their own, so their writes never delay a
+lookup. A lookup in the cycle of such a write reads the rows as they were
+before it, and every lookup therefore still sees exactly the writes of the
+cycles before its launch.
 
 Reset and errors
 ----------------
@@ -623,20 +627,21 @@ successor table     4 ways x 4 banks       2 x 128 x 64
 I-cache data        8 ways x 2 halves      64 x 256
 I-cache data parity 8 ways x 2 halves      flops (64 x 8 each)
 UOC data            6 ways x 2 banks       64 x 256, 5 per macro
-bimodal             2 slots x 4 banks      flops (1,024 x 2 each)
-tagged TAGE tables  tables x 2 slots x     128 x 64, forced
-                    4 banks
+bimodal             2 slots                128 x 64 register file
+tagged TAGE tables  tables x 2 slots       128 x 64 register file
 indirect table      4 banks                128 x 64
 global history      none                   flops (512)
 =================== ====================== ==========================
 
-Each tagged array holds 128 entries of 14 bits, below the 4,096-bit
-threshold, so its instance sets ``MACRO`` and it occupies the low 14 bits of one
-128 x 64 macro. Six tables take 48 macros. Merging slot halves or banks into
-wider macros would save area, but a training write of one slot would then
-overwrite the other, since the macros have no write mask. The valid bits of
-the tagged tables and of the indirect table are separate flops that reset
-clears.
+The bimodal base and the tagged tables sit in 1R1W register files behind
+``nfe_ram_1r1w``, one per slot for the bimodal base and one per table and slot
+half for the tagged tables. A bimodal row holds 32 counters, and the low five
+bits of the index select the counter in s1. A tagged row holds the four
+entries of 14 bits that share index bits 8 to 2, in 56 of its 64 bits, and
+index bits 1 to 0 select the entry in s1. A training write is masked to the
+one counter or entry that it changes. Six tables and the bimodal base take 14
+register files (10 with four tables, 18 with eight). The valid bits of the
+tagged tables and of the indirect table are separate flops that reset clears.
 
 ===================================================== ===============================================
 path                                                  cycles after the registered redirect (cycle 0)

@@ -698,10 +698,13 @@ The training pointer visits committed entries in order, one per cycle at most.
 The training step of the entry taken in cycle t writes the BTB, bimodal,
 tagged and indirect arrays in cycle t + 2. A lookup launched in a cycle after
 the write sees it. Every write of one step lies in the bank S[6:5] of its
-block. When a cycle holds any training write and a lookup of the same bank,
-the writes are done and the lookup is launched again in the next cycle. A
-lookup therefore sees exactly the writes of the cycles before its launch. The
-launch cycle of a block is the cycle before its final prediction.
+block. When a cycle holds a BTB or indirect-table write and a lookup of the
+same bank, the writes of that cycle are done and the lookup is launched again
+in the next cycle. A bimodal or tagged-table write never delays a lookup. A
+lookup launched in the cycle of such a write reads every counter and entry as
+it was before that write, including the one being written. A lookup
+therefore sees exactly the writes of the cycles before its launch. The launch
+cycle of a block is the cycle before its final prediction.
 
 Training uses only what the entry recorded at prediction time, never a new
 array read:
@@ -888,7 +891,10 @@ back-end redirect and predecode correction      the back-end redirect is applied
 in one cycle
 predecode correction for a block that an        dropped
 applied redirect flushes
-training write and lookup on one bank           the write is done, the lookup is launched again next cycle
+BTB or indirect-table write and a lookup of     the writes are done, the lookup is launched again next cycle
+its bank
+bimodal or tagged-table write and a lookup      both are done, the lookup reads the contents from before the
+                                                write
 fill write and fetch read of one data macro     the fill is written, and a fetch that hits in that way reads
                                                 again in the next cycle; fetches that hit in other ways go on
 FENCE.I and a fill in flight                    the fill completes on AXI and is discarded, a fetch or prefetch

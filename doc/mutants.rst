@@ -458,11 +458,12 @@ SymbiYosys run proves together:
   assertion (``a_s1_btb_lookup``).
 
 Both parts use ``nfe_ram_1rw_free.sv`` in place of ``nfe_ram_1rw``. It holds
-no contents and loads a free word into its output register on each read. The
-miter assumes that two paired macros that read one address in one cycle load
-one word, and asserts that the writes of the pair (enable, address and data)
-are equal in every cycle, so the pair always holds one content. The proof runs
-at the full sizes of ``nfe_pkg``.
+no contents and loads a free word into its output register on each read.
+``nfe_ram_1r1w_free.sv`` does the same for the register files of
+``nfe_tage``. The miter assumes that two paired macros that read one address
+in one cycle load one word, and asserts that the writes of the pair (enable,
+address and data) are equal in every cycle, so the pair always holds one
+content. The proof runs at the full sizes of ``nfe_pkg``.
 
 Together the two parts show that the BTB outputs of the mutant equal those of
 the original in every cycle of ``nfe_bpu`` with ``s1_valid_q`` set. That the

@@ -20,14 +20,15 @@ module nfe_bpu_chk
     input meta_t s1_meta,
     input logic s1_override,
     input logic redirect_valid,
+    input logic halted,
     input logic ev_override,
     input logic s0_lookup,
     input logic [1:0] s0_bank,
     input vaddr_t s1_start,
     input logic btb_we,
     input logic [BTB_SET_W-1:0] btb_set,
+    input logic [BTB_SLOTS-1:0] bim_we,
     input logic [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] tage_we,
-    input logic [TAGE_MAX_TABLES-1:0][TAGE_IDX_W-1:0] tage_idx,
     input logic ind_we,
     input logic [IND_IDX_W-1:0] ind_idx,
     input logic hist_differs,
@@ -44,22 +45,16 @@ module nfe_bpu_chk
     return ok;
   endfunction
 
-  function automatic logic writes_outside_bank(logic [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] we,
-                                               logic [TAGE_MAX_TABLES-1:0][TAGE_IDX_W-1:0] idx,
-                                               logic [1:0] bank);
-    logic ok;
-    ok = 1'b1;
-    for (int unsigned t = 0; t < TAGE_MAX_TABLES; t++) begin
-      if (|we[t]) ok &= idx[t][1:0] != bank;
-    end
-    return ok;
-  endfunction
-
-  // a tagged or indirect write and a lookup never share a bank; the lookup is launched again
+  // an indirect write and a lookup never share a bank, the lookup is launched again
   a_write_lookup_banks :
-  assert property (@(posedge clk_i) disable iff (rst_i) s0_lookup |-> writes_outside_bank(
-      tage_we, tage_idx, s0_bank
-  ) && !(ind_we && (ind_idx[1:0] == s0_bank)));
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      s0_lookup |-> !(ind_we && (ind_idx[1:0] == s0_bank)));
+
+  // bimodal and tagged writes have their own read port and never stall s0
+  a_bim_tage_write_no_stall :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      s0_valid && ((|bim_we) || (|tage_we)) && !btb_we && !ind_we
+      |-> s0_lookup && (s0_wr || full || halted || s1_override || redirect_valid));
 
   // s1 reads the BTB bank of the lookup of the previous cycle, which no BTB write shared
   a_s1_btb_lookup :
@@ -173,14 +168,15 @@ bind nfe_bpu nfe_bpu_chk #(
     .s1_meta(ftq.s1_meta),
     .s1_override(ftq.s1_override),
     .redirect_valid(redirect.valid),
+    .halted(redirect.halted),
     .ev_override(ev_override_o),
     .s0_lookup(s0_lookup),
     .s0_bank(s0_bank),
     .s1_start(s1_q.start),
     .btb_we(train.btb_we),
     .btb_set(train.btb_set),
+    .bim_we(train.bim_we),
     .tage_we(train.tage_we),
-    .tage_idx(train.tage_idx),
     .ind_we(train.ind_we),
     .ind_idx(train.ind_idx),
     .hist_differs(hist_differs),

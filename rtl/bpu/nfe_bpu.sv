@@ -129,17 +129,9 @@ module nfe_bpu #(
 
   // bank replay and stalls
   assign s0_bank = pred_bank(s0_start_q);
-  // each array checked apart, although training puts one step's writes in one bank
-  always_comb begin
-    bank_conflict = (train.btb_we && (train.btb_set[BANK_W-1:0] == s0_bank))
-        || ((|train.bim_we) && (train.bim_idx[BANK_W-1:0] == s0_bank))
-        || (train.ind_we && (train.ind_idx[BANK_W-1:0] == s0_bank));
-    for (int t = 0; t < TAGE_MAX_TABLES; t++) begin
-      if ((|train.tage_we[t]) && (train.tage_idx[t][BANK_W-1:0] == s0_bank)) begin
-        bank_conflict = 1'b1;
-      end
-    end
-  end
+  // bimodal and tagged writes have a port of their own and never take the bank
+  assign bank_conflict = (train.btb_we && (train.btb_set[BANK_W-1:0] == s0_bank))
+      || (train.ind_we && (train.ind_idx[BANK_W-1:0] == s0_bank));
   assign s0_stall = ftq.full || bank_conflict || redirect.halted;
   assign s0_lookup = s0_valid_q && !bank_conflict;
   assign s0_wr = s0_valid_q && !s0_stall && !s1_override && !redirect.valid;
@@ -322,7 +314,6 @@ module nfe_bpu #(
       .lookup_i(s0_lookup),
       .lookup_start_i(s0_start_q),
       .lookup_fold_i(s0_hist.fold),
-      .s1_bank_i(pred_bank(s1_q.start)),
       .taken_o(bim_taken),
       .bim_ctr_o(bim_ctr),
       .meta_o(tage_meta),

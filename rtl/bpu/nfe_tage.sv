@@ -2,10 +2,8 @@ module nfe_tage
   import nfe_pkg::*;
 #(
     // verilator lint_off VARHIDDEN
-    parameter  int unsigned TAGE_TABLES = nfe_pkg::TAGE_TABLES,
+    parameter int unsigned TAGE_TABLES = nfe_pkg::TAGE_TABLES
     // verilator lint_on VARHIDDEN
-    localparam int unsigned ROWS        = BIM_ENTRIES / BIM_BANKS,
-    localparam int unsigned BANK_W      = $clog2(BIM_BANKS)
 ) (
     input logic clk_i,
     input logic rst_i,
@@ -19,7 +17,6 @@ module nfe_tage
     // verilator lint_on UNUSEDSIGNAL
 
     // s1 direction per slot and what training needs
-    input logic [BANK_W-1:0] s1_bank_i,
     output logic [BTB_SLOTS-1:0] taken_o,
     output logic [BTB_SLOTS-1:0][1:0] bim_ctr_o,
     output tage_meta_t [TAGE_MAX_TABLES-1:0] meta_o,
@@ -37,45 +34,54 @@ module nfe_tage
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  localparam int unsigned TAGE_BANK_W = $clog2(TAGE_BANKS);
-  localparam int unsigned TAGE_BANK_ROWS = TAGE_ROWS / TAGE_BANKS;
+  localparam int unsigned RAM_ROWS = 128;
+  localparam int unsigned BIM_ROW_CTRS = BIM_ENTRIES / RAM_ROWS;
+  localparam int unsigned BIM_COL_W = $clog2(BIM_ROW_CTRS);
+  localparam int unsigned TAGE_ROW_ENTRIES = TAGE_ROWS / RAM_ROWS;
+  localparam int unsigned TAGE_COL_W = $clog2(TAGE_ROW_ENTRIES);
   localparam int unsigned ENTRY_W = $bits(tage_entry_t);
 
   logic [BIM_IDX_W-1:0] lookup_idx;
-  logic [BANK_W-1:0] lookup_bank;
-  logic [BANK_W-1:0] train_bank;
-
-  logic [BTB_SLOTS-1:0][BIM_BANKS-1:0][1:0] bank_rdata;
+  logic [BIM_COL_W-1:0] bim_col_q;
+  logic [BIM_ROW_CTRS-1:0][1:0] bim_wmask;
 
   logic [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] hit;
 
-  assign lookup_idx  = bim_index(lookup_start_i);
-  assign lookup_bank = lookup_idx[BANK_W-1:0];
-  assign train_bank  = train_idx_i[BANK_W-1:0];
+  assign lookup_idx = bim_index(lookup_start_i);
 
-  // bimodal base, 2,048 bits per slot and bank, so flops with a registered read
-  for (genvar slot = 0; slot < BTB_SLOTS; slot++) begin : g_slot
-    for (genvar bank = 0; bank < BIM_BANKS; bank++) begin : g_bank
-      logic [1:0] ctr_q[ROWS];
-      logic write;
-      logic read;
-
-      assign write = train_we_i[slot] && (train_bank == BANK_W'(bank));
-      assign read  = lookup_i && (lookup_bank == BANK_W'(bank));
-
-      always_ff @(posedge clk_i) begin
-        if (write) begin
-          ctr_q[train_idx_i[BIM_IDX_W-1:BANK_W]] <= train_ctr_i[slot];
-        end else if (read) begin
-          bank_rdata[slot][bank] <= ctr_q[lookup_idx[BIM_IDX_W-1:BANK_W]];
-        end
-      end
+  always_ff @(posedge clk_i) begin
+    if (lookup_i) begin
+      bim_col_q <= lookup_idx[BIM_COL_W-1:0];
     end
-
-    assign bim_ctr_o[slot] = bank_rdata[slot][s1_bank_i];
   end
 
-  // tagged tables, one nfe_ram_1rw per slot half and bank
+  always_comb begin
+    bim_wmask = '0;
+    bim_wmask[train_idx_i[BIM_COL_W-1:0]] = 2'b11;
+  end
+
+  // bimodal base, one row of 32 counters per read
+  for (genvar slot = 0; slot < BTB_SLOTS; slot++) begin : g_slot
+    logic [BIM_ROW_CTRS-1:0][1:0] row;
+
+    nfe_ram_1r1w #(
+        .DEPTH(RAM_ROWS),
+        .WIDTH(2 * BIM_ROW_CTRS)
+    ) u_ram (
+        .clk_i(clk_i),
+        .re_i(lookup_i),
+        .raddr_i(lookup_idx[BIM_IDX_W-1:BIM_COL_W]),
+        .rdata_o(row),
+        .we_i(train_we_i[slot]),
+        .waddr_i(train_idx_i[BIM_IDX_W-1:BIM_COL_W]),
+        .wdata_i({BIM_ROW_CTRS{train_ctr_i[slot]}}),
+        .wmask_i(bim_wmask)
+    );
+
+    assign bim_ctr_o[slot] = row[bim_col_q];
+  end
+
+  // tagged tables, one nfe_ram_1r1w of four entries per row and slot half
   for (genvar table_nr = 0; table_nr < TAGE_MAX_TABLES; table_nr++) begin : g_table
     if (table_nr < TAGE_TABLES) begin : g_built
       logic [TAGE_IDX_W-1:0] idx;
@@ -84,12 +90,16 @@ module nfe_tage
       logic [TAGE_TAG_W-1:0] tag_q;
       logic [BTB_SLOTS-1:0][TAGE_ROWS-1:0] valid_q;
       logic [BTB_SLOTS-1:0] read_valid_q;
-      logic [TAGE_BANK_W-1:0] train_table_bank;
+      logic [TAGE_ROW_ENTRIES-1:0][ENTRY_W-1:0] wmask;
       tage_read_t [BTB_SLOTS-1:0] reads;
 
       assign idx = tage_index(lookup_start_i, lookup_fold_i[table_nr].idx);
       assign tag = tage_tag(lookup_start_i, lookup_fold_i[table_nr]);
-      assign train_table_bank = tage_idx_i[table_nr][TAGE_BANK_W-1:0];
+
+      always_comb begin
+        wmask = '0;
+        wmask[tage_idx_i[table_nr][TAGE_COL_W-1:0]] = '1;
+      end
 
       // index, tag and valid bits captured with the launch
       always_ff @(posedge clk_i) begin
@@ -99,6 +109,7 @@ module nfe_tage
         end
       end
 
+      // a valid bit set in the launch cycle is not seen, like the entry beside it
       always_ff @(posedge clk_i) begin
         if (rst_i) begin
           valid_q <= '0;
@@ -116,34 +127,25 @@ module nfe_tage
       end
 
       for (genvar slot = 0; slot < BTB_SLOTS; slot++) begin : g_slot
-        logic [TAGE_BANKS-1:0][ENTRY_W-1:0] rdata;
+        logic [TAGE_ROW_ENTRIES-1:0][ENTRY_W-1:0] row;
         tage_entry_t entry;
 
-        for (genvar bank = 0; bank < TAGE_BANKS; bank++) begin : g_bank
-          logic write;
-          logic read;
-
-          assign write = tage_we_i[table_nr][slot] && (train_table_bank == TAGE_BANK_W'(bank));
-          assign read  = lookup_i && (idx[TAGE_BANK_W-1:0] == TAGE_BANK_W'(bank));
-
-          // forced onto a macro although below the size threshold, to keep the tables out of flops
-          nfe_ram_1rw #(
-              .DEPTH(TAGE_BANK_ROWS),
-              .WIDTH(ENTRY_W),
-              .MACRO(1'b1)
-          ) u_ram (
-              .clk_i(clk_i),
-              .en_i(write || read),
-              .we_i(write),
-              .addr_i(write ? tage_idx_i[table_nr][TAGE_IDX_W-1:TAGE_BANK_W] :
-                  idx[TAGE_IDX_W-1:TAGE_BANK_W]),
-              .wdata_i(tage_entry_i[table_nr][slot]),
-              .rdata_o(rdata[bank])
-          );
-        end
+        nfe_ram_1r1w #(
+            .DEPTH(RAM_ROWS),
+            .WIDTH(TAGE_ROW_ENTRIES * ENTRY_W)
+        ) u_ram (
+            .clk_i(clk_i),
+            .re_i(lookup_i),
+            .raddr_i(idx[TAGE_IDX_W-1:TAGE_COL_W]),
+            .rdata_o(row),
+            .we_i(tage_we_i[table_nr][slot]),
+            .waddr_i(tage_idx_i[table_nr][TAGE_IDX_W-1:TAGE_COL_W]),
+            .wdata_i({TAGE_ROW_ENTRIES{tage_entry_i[table_nr][slot]}}),
+            .wmask_i(wmask)
+        );
 
         // an entry never written reads as zeros
-        assign entry = rdata[idx_q[TAGE_BANK_W-1:0]];
+        assign entry = row[idx_q[TAGE_COL_W-1:0]];
         assign reads[slot] = read_valid_q[slot] ?
             '{v: 1'b1, tag: entry.tag, ctr: entry.ctr, u: entry.u}
             : '0;

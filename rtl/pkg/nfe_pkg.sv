@@ -48,7 +48,6 @@ package nfe_pkg;
   // bimodal base, one table per slot
   localparam int unsigned BIM_ENTRIES = 4096;
   localparam int unsigned BIM_IDX_W = 12;
-  localparam int unsigned BIM_BANKS = 4;
 
   // micro-BTB and return stack
   localparam int unsigned UBTB_ENTRIES = 32;
@@ -88,10 +87,9 @@ package nfe_pkg;
       '{8, 13, 20, 32, 52, 84, 137, 256}
   };
 
-  // tagged tables, one slot half of 512 entries per slot, banked like the BTB
+  // tagged tables, one slot half of 512 entries per slot
   localparam int unsigned TAGE_ROWS = 512;
   localparam int unsigned TAGE_IDX_W = 9;
-  localparam int unsigned TAGE_BANKS = 4;
   localparam int unsigned TAGE_FOLD_IDX_W = TAGE_IDX_W - 2;
   localparam int unsigned TAGE_TAG_W = 9;
   localparam int unsigned TAGE_TAG2_W = TAGE_TAG_W - 1;

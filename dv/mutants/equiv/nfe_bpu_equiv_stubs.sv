@@ -24,16 +24,13 @@ endmodule
 module nfe_tage
   import nfe_pkg::*;
 #(
-    parameter  int unsigned TAGE_TABLES = nfe_pkg::TAGE_TABLES,
-    localparam int unsigned ROWS        = BIM_ENTRIES / BIM_BANKS,
-    localparam int unsigned BANK_W      = $clog2(BIM_BANKS)
+    parameter int unsigned TAGE_TABLES = nfe_pkg::TAGE_TABLES
 ) (
     input logic clk_i,
     input logic rst_i,
     input logic lookup_i,
     input vaddr_t lookup_start_i,
     input tage_fold_t [TAGE_MAX_TABLES-1:0] lookup_fold_i,
-    input logic [BANK_W-1:0] s1_bank_i,
     output logic [BTB_SLOTS-1:0] taken_o,
     output logic [BTB_SLOTS-1:0][1:0] bim_ctr_o,
     output tage_meta_t [TAGE_MAX_TABLES-1:0] meta_o,

@@ -4,6 +4,7 @@ rtl/if/nfe_redirect_if.sv
 rtl/if/nfe_bpu_ftq_if.sv
 rtl/if/nfe_train_if.sv
 rtl/common/nfe_ram_1rw.sv
+rtl/common/nfe_ram_1r1w.sv
 -f rtl/bpu.f
 rtl/ctrl/nfe_ctrl_train.sv
 dv/checkers/nfe_bpu_chk.sv

@@ -787,6 +787,32 @@ module nfe_bpu_tb;
     at = find_s0(41'hb000, mark);
     expect_s1(at, 1'b1, 1'b0, 1'b0, 15, 41'hb020, 1'b1, "tage: table 4 overrules table 2");
 
+    // bimodal and tagged writes beside the launch of b000 neither stall it nor reach it
+    mark = trace.size();
+    forced_redirect(snap_k, '0, 41'hb000, BR_NONE, 0, 1'b0, 1'b0);
+    train.bim_we = 2'b01;
+    train.bim_idx = bim_index(41'hb000);
+    train.bim_ctr[0] = 2'd3;
+    train.tage_we[4][0] = 1'b1;
+    train.tage_idx[4] = idx_b000[4];
+    train.tage_entry[4][0] = '{tag: tag_b000[4], ctr: 3'd7, u: 2'd0};
+    step();
+    idle_inputs();
+    step(3);
+    at = find_s0(41'hb000, mark);
+    check(at == mark + 1, "same-cycle write: b000 written without a replay");
+    expect_s1(at, 1'b1, 1'b0, 1'b0, 15, 41'hb020, 1'b0, "same-cycle write: old table 4 entry");
+    check(trace[at+1].s1_meta.bim_ctr[0] == 2'd0 && trace[at+1].s1_meta.tage[4].slot[0].ctr == 3'd0,
+          "same-cycle write: metadata holds the counters from before the write");
+
+    mark = trace.size();
+    forced_redirect(snap_k, '0, 41'hb000, BR_NONE, 0, 1'b0, 1'b0);
+    step(4);
+    at = find_s0(41'hb000, mark);
+    expect_s1(at, 1'b1, 1'b1, 1'b0, 3, 41'hb100, 1'b1, "same-cycle write: seen by the next lookup");
+    check(trace[at+1].s1_meta.bim_ctr[0] == 2'd3 && trace[at+1].s1_meta.tage[4].slot[0].ctr == 3'd7,
+          "same-cycle write: next metadata holds the new counters");
+
     // indirect table: the slot target until the table hits
     ind_c000 = entry_of(41'hc000, 16, '0, slot_of(1'b1, BR_IND, 5, 41'hc100));
     train_write(41'hc000, 0, ind_c000, 2'b00, 2'd0, 2'd0);

@@ -167,7 +167,6 @@ runs, none of which fails a test:
 | stall events 1, 2 and 8 are checked by the harness against windows and bounds, not cycle by cycle | their conditions are not visible at the ports |
 | the prediction model does not check return-stack contents after a mid-run reset, and a repair followed by a second redirect before any block is written is not compared | a fault there could go unseen |
 | the tagged-table rule that lowers the useful counters when no table can allocate was never reached by a top-level run | it rests on the model's hand-worked test |
-| each tagged table is eight arrays of 128 entries of 14 bits, each forced onto its own 128 x 64 macro, so six tables take 48 macros and use 14 of their 64 bits | the macros have no write mask, so slot halves and banks cannot share a macro without changing training |
 | when the successor write buffer is full, its oldest write takes the bank and the lookup it meets gets no hint | costs at most the bubble that a replay would |
 | the micro-op cache misses by design on a straddling instruction whose tail lies beyond its own block's line, on a fall-through boundary between a LUI or AUIPC and its ADDI, and on a decoded block that arrives while the build buffer is still writing | lower hit rate |
 | the micro-op cache tags are about 71,000 flops, and at `UOC_SETS` 64 half of each 64-row data macro is unused | area |
