@@ -612,8 +612,24 @@ Arrays sit behind ``nfe_ram_1rw``, which has a behavioral model for
 simulation and maps onto the ASAP7 one-port fakeram macros in synthesis when
 ``NFE_ASAP7_MACROS`` is defined. An array maps onto macros when it holds more
 than 4,096 bits or when its instance sets the ``MACRO`` parameter, and
-otherwise it is built from flops. The macros have no write mask, so arrays are
-split by the fields that are written separately.
+otherwise it is built from flops. The fakeram macros have no write mask, so
+arrays are split by the fields that are written separately.
+
+Arrays that are read and written in the same cycle sit behind
+``nfe_ram_1r1w``, which has a read port and a write port with addresses of
+their own and a write mask of one bit per data bit. A write changes only the
+bits whose mask bit is set. A read is synchronous, and its data stays on
+``rdata_o`` until the next read. A read of the row written at the same clock
+edge returns the contents from before that write in every bit, so a user that
+needs the new contents must bypass the array. Contents are not reset. The
+wrapper maps onto the ASAP7 fakeregfile macros by the same rule as
+``nfe_ram_1rw``. A depth of 32 uses 32 x 46 macros, a depth of 64 uses 64 x 64
+macros, and any multiple of 128 uses 128 x 64 macros stacked by depth, with the
+bank of a read registered beside its data. The width is tiled over as many
+macros as it needs, and the padding columns are never written. Any other depth
+stops elaboration with an error. Built from flops, the wrapper behaves exactly
+the same. The gate-level check of a synthesized netlist takes behavioral models
+of the three macros from ``syn/models``.
 
 =================== ====================== ==========================
 array               split                  macro

@@ -50,6 +50,8 @@ module nfe_ram_1r1w #(
     // padding columns are never written, their mask bits are clear
     assign wdata_pad = PAD_W'(wdata_i);
     assign wmask_pad = PAD_W'(wmask_i);
+    // rdata_o holds between reads only because a macro keeps rdata_out while
+    // ren_in is low, which the Liberty view of the macros does not state
     assign ren = read_bank & {BANKS{re_i}};
     assign wen = write_bank & {BANKS{we_i}};
 
