@@ -35,7 +35,7 @@ $(OBJ)/cases/%.elf: dv/tests/cases/%.S dv/tests/cases/link.ld dv/tests/cases/cas
 	$(RISCV_GCC) $(CASE_CFLAGS) $< -o $@
 
 # reference-model unit tests, built with the host compiler only
-PRED_MODEL_TESTS := pred_model_test pred_model_tage_test pred_model_fuzz
+PRED_MODEL_TESTS := pred_model_test pred_model_tage_test pred_model_launch_test pred_model_fuzz
 
 .PHONY: pred-model-tests
 pred-model-tests:

@@ -374,10 +374,15 @@ int main(int argc, char **argv) {
                 "not averaged)\n",
                 (unsigned long long)b.excluded_full, (unsigned long long)b.excluded_redirect,
                 (unsigned long long)b.excluded_replay, (unsigned long long)b.cut_taken);
-    std::printf("replayed lookups         %llu of %llu training writes\n", (unsigned long long)b.replays,
+    std::printf("replayed lookups         %llu of %llu cycles with a BTB or indirect write (%llu with any training "
+                "write)\n",
+                (unsigned long long)b.replays, (unsigned long long)b.replay_writes,
                 (unsigned long long)b.training_writes);
-    std::printf("  s0 idle cycles without a cause %llu, lookups launched beside a write to their bank %llu\n",
+    std::printf("  s0 idle cycles without a cause %llu, lookups launched beside a BTB or indirect write to their bank "
+                "%llu\n",
                 (unsigned long long)b.idle_without_cause, (unsigned long long)b.same_bank_launches);
+    std::printf("  lookups launched beside a bimodal or tagged write to a row they read %llu (read before the write)\n",
+                (unsigned long long)b.read_old_lookups);
     if (b.successor_observed)
       std::printf("successor-table hits     %llu (cycles in which s0 wrote a block from the successor table)\n",
                   (unsigned long long)b.successor_hits);

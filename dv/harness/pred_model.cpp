@@ -81,6 +81,7 @@ struct CycleState {
   bool full = false;
   int s0_bank = -1;
   int write_bank = -1;
+  int replay_bank = -1;
 };
 
 struct Model {
@@ -204,7 +205,7 @@ void apply(Model &m, const Training &t) {
   if (t.ind.we) m.ind[t.ind.index] = t.ind.entry;
 }
 
-// a lookup sees the writes of the cycles before its launch
+// a lookup sees the writes of the cycles before its launch and none of its launch cycle
 void apply_landed(Model &m, uint64_t last_cycle) {
   while (!m.writes.empty() && m.writes.front().land <= last_cycle) {
     apply(m, m.writes.front().t);
@@ -384,6 +385,17 @@ void check_tage_meta(uint64_t cycle, unsigned idx, uint64_t start, const Meta &e
         seen.ind.entry.target & kVaMask);
 }
 
+// bimodal or tagged write of the launch cycle to a row that the lookup reads
+bool read_before_write(const Model &m, uint64_t launch, uint64_t start, const Meta &meta) {
+  for (const PendingWrite &w : m.writes) {
+    if (w.land != launch) continue;
+    if (w.t.bim.we && w.t.bim.index == bim_index(start)) return true;
+    for (const TageWrite &x : w.t.tage)
+      if (x.table < m.tables && x.index == meta.tage[x.table].index) return true;
+  }
+  return false;
+}
+
 CycleState &cycle_state(Model &m, uint64_t cycle) {
   if (m.now.cycle != cycle) {
     m.now = CycleState();
@@ -450,10 +462,11 @@ void close_interval(Model &m, bool cut) {
 void classify_cycle(Model &m, uint64_t cycle) {
   CycleState &now = cycle_state(m, cycle);
   if (now.write_bank >= 0) m.bubbles.training_writes++;
+  if (now.replay_bank >= 0) m.bubbles.replay_writes++;
   if (!now.flags_seen) return;
 
   if (now.s0_write) {
-    if (now.s0_bank >= 0 && now.s0_bank == now.write_bank) m.bubbles.same_bank_launches++;
+    if (now.s0_bank >= 0 && now.s0_bank == now.replay_bank) m.bubbles.same_bank_launches++;
     return;
   }
   bool redirected = m.redirect_cycle_valid && m.redirect_cycle == cycle;
@@ -464,10 +477,13 @@ void classify_cycle(Model &m, uint64_t cycle) {
     if (open) open->full++;
   } else if (now.override) {
     if (open) open->bubbles++;
-  } else if (m.chain_known && now.write_bank == bank_of(m.chain_start)) {
+  } else if (m.chain_known && now.replay_bank == bank_of(m.chain_start)) {
     m.bubbles.replays++;
     if (open) open->replay++;
   } else {
+    if (m.chain_known && now.write_bank == bank_of(m.chain_start))
+      fail(cycle, -1, m.chain_start, "s0 write", "lookup launched beside the bimodal or tagged write to bank " +
+                                                     std::to_string(now.write_bank), "s0 idle");
     m.bubbles.idle_without_cause++;
     if (open) open->bubbles++;
   }
@@ -1000,6 +1016,7 @@ void s1(uint64_t cycle, unsigned idx, const Prediction &seen, const Meta &seen_m
   if (!gap.empty()) fail(cycle, idx, start, "model", "written counter", gap);
   Prediction &p = b.pred;
   Meta &meta = b.meta;
+  if (cycle >= 1 && read_before_write(m, cycle - 1, start, meta)) m.bubbles.read_old_lookups++;
 
   // compare
   m.context = describe(p, meta);
@@ -1142,6 +1159,7 @@ void btb_write(uint64_t cycle, const BtbWrite &seen) {
     check_entry(cycle, w.idx, w.start, "btb_entry", w.t.btb.entry, seen.entry);
     m.stats.btb_writes++;
     cycle_state(m, cycle).write_bank = int(seen.set & 3);
+    cycle_state(m, cycle).replay_bank = int(seen.set & 3);
     return;
   }
   fail(cycle, -1, 0, "btb_we", "no write", "write to set " + std::to_string(seen.set) + " way " +
@@ -1210,6 +1228,7 @@ void ind_write(uint64_t cycle, const IndWrite &seen) {
     check(cycle, w.idx, w.start, "ind_entry.target", w.t.ind.entry.target & kVaMask, seen.entry.target & kVaMask);
     m.stats.ind_writes++;
     cycle_state(m, cycle).write_bank = int(seen.index & 3);
+    cycle_state(m, cycle).replay_bank = int(seen.index & 3);
     return;
   }
   fail(cycle, -1, 0, "ind_we", "no write", "write at index " + std::to_string(seen.index));
@@ -1243,7 +1262,9 @@ void cycle_end(uint64_t cycle) {
       fail(cycle, w.idx, w.start, "ind_we", "write at index " + std::to_string(w.t.ind.index), "no write");
     m.context.clear();
   }
-  apply_landed(m, cycle);
+
+  // the writes of this cycle stay pending, because a lookup launched beside them reads the arrays from before
+  if (cycle >= 1) apply_landed(m, cycle - 1);
 }
 
 bool preview_s1(uint64_t cycle, unsigned &idx, uint64_t &start, Prediction &p, Meta &meta) {

@@ -12,7 +12,8 @@ bool pred_model_ok();
 std::string pred_model_error();
 void pred_model_stats(FILE *out);
 
-// prediction bubbles per taken block and lookups replayed behind training writes
+// prediction bubbles per taken block and lookups replayed behind training writes. Only BTB and indirect
+// writes replay a lookup of their bank, bimodal and tagged writes never do.
 struct PredictionBubbles {
   uint64_t micro_taken = 0;
   uint64_t micro_bubbles = 0;
@@ -25,9 +26,11 @@ struct PredictionBubbles {
   uint64_t excluded_redirect = 0;
   uint64_t excluded_replay = 0;
   uint64_t training_writes = 0;
+  uint64_t replay_writes = 0;
   uint64_t replays = 0;
   uint64_t idle_without_cause = 0;
   uint64_t same_bank_launches = 0;
+  uint64_t read_old_lookups = 0;
 
   // main-BTB taken blocks split by where the direction of their taken slot came from
   uint64_t main_tagged_taken = 0;
