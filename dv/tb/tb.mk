@@ -100,7 +100,8 @@ tb-decode: $(TB_BUILD)/decode/obj/tb_decode
 # directed benches of the prediction pipeline and the target adder
 .PHONY: tb-bpu tb-sklansky
 
-$(TB_BUILD)/bpu/Vnfe_bpu_tb: dv/tb/bpu/nfe_bpu_tb.f dv/tb/bpu/nfe_bpu_tb.sv $(call TB_LIST,rtl/bpu.f) rtl/pkg/nfe_pkg.sv
+$(TB_BUILD)/bpu/Vnfe_bpu_tb: dv/tb/bpu/nfe_bpu_tb.f dv/tb/bpu/nfe_bpu_tb.sv $(call TB_LIST,rtl/bpu.f) rtl/pkg/nfe_pkg.sv \
+  rtl/common/nfe_ram_1rw.sv rtl/common/nfe_ram_1r1w.sv
 	@mkdir -p $(@D)
 	@$(TB_VERILATOR) --binary $(TB_VFLAGS) $(TB_QUICK_CXX) --top-module nfe_bpu_tb -Mdir $(@D) \
 	  -f dv/tb/bpu/nfe_bpu_tb.f > $(@D)/build.log 2>&1 \

@@ -169,8 +169,7 @@ module nfe_bpu_equiv_top
 
     same_inputs &= (u_original.u_tage.lookup_i == u_mutant.u_tage.lookup_i)
         && (u_original.u_tage.lookup_start_i == u_mutant.u_tage.lookup_start_i)
-        && (u_original.u_tage.lookup_fold_i == u_mutant.u_tage.lookup_fold_i)
-        && (u_original.u_tage.s1_bank_i == u_mutant.u_tage.s1_bank_i);
+        && (u_original.u_tage.lookup_fold_i == u_mutant.u_tage.lookup_fold_i);
 
     same_inputs &= (u_original.u_ras_ind.lookup_i == u_mutant.u_ras_ind.lookup_i)
         && (u_original.u_ras_ind.lookup_start_i == u_mutant.u_ras_ind.lookup_start_i)

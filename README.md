@@ -122,10 +122,10 @@ high and no mispredict.
 | redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 699 of calltree); worst 9 in `--random 20000 --seed 5` | bb4_128_mispredict line above, calltree |
 | redirect to first micro-op, I-cache and decoder, line present | 8 cycles | 7 (calltree min and most often) | calltree |
 | micro-op cache hit rate, footprint half the capacity | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass); 93.41% and 92.16% with random entry offsets and 8- and 4-instruction blocks | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf` |
-| branch MPKI, calltree | result only | 22.4 (39.7 with the bimodal base alone) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
+| branch MPKI, calltree | result only | 22.2 (39.7 with the bimodal base alone) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | branch MPKI, switch dispatch and function-table calls | result only | 43.2, mostly indirect calls of which half are random | `--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70` |
-| micro-ops per cycle, calltree | result only | 0.97 | calltree |
-| lookups replayed by a training write | result only | 3 of 149 writes (uoc_half), 303 of 2,119 (calltree) | same lines |
+| micro-ops per cycle, calltree | result only | 0.98 | calltree |
+| lookups replayed by a BTB or indirect-table write | result only | 3 of 149 cycles with such a write (uoc_half), 35 of 794 (calltree), where 207 further lookups were launched beside a bimodal or tagged write to a row they read | same lines |
 | line and branch coverage of the RTL | 90% | 98.0% of lines and 96.5% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
 | synthesis at the slow corner, 2.5 ns, before the micro-op cache and the tagged tables were merged | no negative slack | worst setup slack -340.3 ps (from `satp_i` through the ITLB match into the I-cache PLRU state), 1,053,512 cells, 171,343 um2, 32 macros; the first attempt gave -1207.4 ps on the s1 override through the FTQ bypass into nfe_align and the I-cache output queue, which was then cut | `make synth` |
 
