@@ -35,15 +35,15 @@ module nfe_tage
 );
 
   localparam int unsigned RAM_ROWS = 128;
-  localparam int unsigned BIM_ROW_CTRS = BIM_ENTRIES / RAM_ROWS;
-  localparam int unsigned BIM_COL_W = $clog2(BIM_ROW_CTRS);
+  localparam int unsigned BIM_ROW_COUNTERS = BIM_ENTRIES / RAM_ROWS;
+  localparam int unsigned BIM_COLUMN_W = $clog2(BIM_ROW_COUNTERS);
   localparam int unsigned TAGE_ROW_ENTRIES = TAGE_ROWS / RAM_ROWS;
-  localparam int unsigned TAGE_COL_W = $clog2(TAGE_ROW_ENTRIES);
+  localparam int unsigned TAGE_COLUMN_W = $clog2(TAGE_ROW_ENTRIES);
   localparam int unsigned ENTRY_W = $bits(tage_entry_t);
 
   logic [BIM_IDX_W-1:0] lookup_idx;
-  logic [BIM_COL_W-1:0] bim_col_q;
-  logic [BIM_ROW_CTRS-1:0][1:0] bim_wmask;
+  logic [BIM_COLUMN_W-1:0] bim_column_q;
+  logic [BIM_ROW_COUNTERS-1:0][1:0] bim_write_mask;
 
   logic [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] hit;
 
@@ -51,37 +51,37 @@ module nfe_tage
 
   always_ff @(posedge clk_i) begin
     if (lookup_i) begin
-      bim_col_q <= lookup_idx[BIM_COL_W-1:0];
+      bim_column_q <= lookup_idx[BIM_COLUMN_W-1:0];
     end
   end
 
   always_comb begin
-    bim_wmask = '0;
-    bim_wmask[train_idx_i[BIM_COL_W-1:0]] = 2'b11;
+    bim_write_mask = '0;
+    bim_write_mask[train_idx_i[BIM_COLUMN_W-1:0]] = 2'b11;
   end
 
   // bimodal base, one row of 32 counters per read
   for (genvar slot = 0; slot < BTB_SLOTS; slot++) begin : g_slot
-    logic [BIM_ROW_CTRS-1:0][1:0] row;
+    logic [BIM_ROW_COUNTERS-1:0][1:0] row;
 
     nfe_ram_1r1w #(
         .DEPTH(RAM_ROWS),
-        .WIDTH(2 * BIM_ROW_CTRS)
+        .WIDTH(2 * BIM_ROW_COUNTERS)
     ) u_ram (
         .clk_i(clk_i),
         .re_i(lookup_i),
-        .raddr_i(lookup_idx[BIM_IDX_W-1:BIM_COL_W]),
+        .raddr_i(lookup_idx[BIM_IDX_W-1:BIM_COLUMN_W]),
         .rdata_o(row),
         .we_i(train_we_i[slot]),
-        .waddr_i(train_idx_i[BIM_IDX_W-1:BIM_COL_W]),
-        .wdata_i({BIM_ROW_CTRS{train_ctr_i[slot]}}),
-        .wmask_i(bim_wmask)
+        .waddr_i(train_idx_i[BIM_IDX_W-1:BIM_COLUMN_W]),
+        .wdata_i({BIM_ROW_COUNTERS{train_ctr_i[slot]}}),
+        .wmask_i(bim_write_mask)
     );
 
-    assign bim_ctr_o[slot] = row[bim_col_q];
+    assign bim_ctr_o[slot] = row[bim_column_q];
   end
 
-  // tagged tables, one nfe_ram_1r1w of four entries per row and slot half
+  // tagged tables, one nfe_ram_1r1w per slot half with four entries to a row
   for (genvar table_nr = 0; table_nr < TAGE_MAX_TABLES; table_nr++) begin : g_table
     if (table_nr < TAGE_TABLES) begin : g_built
       logic [TAGE_IDX_W-1:0] idx;
@@ -90,15 +90,15 @@ module nfe_tage
       logic [TAGE_TAG_W-1:0] tag_q;
       logic [BTB_SLOTS-1:0][TAGE_ROWS-1:0] valid_q;
       logic [BTB_SLOTS-1:0] read_valid_q;
-      logic [TAGE_ROW_ENTRIES-1:0][ENTRY_W-1:0] wmask;
+      logic [TAGE_ROW_ENTRIES-1:0][ENTRY_W-1:0] write_mask;
       tage_read_t [BTB_SLOTS-1:0] reads;
 
       assign idx = tage_index(lookup_start_i, lookup_fold_i[table_nr].idx);
       assign tag = tage_tag(lookup_start_i, lookup_fold_i[table_nr]);
 
       always_comb begin
-        wmask = '0;
-        wmask[tage_idx_i[table_nr][TAGE_COL_W-1:0]] = '1;
+        write_mask = '0;
+        write_mask[tage_idx_i[table_nr][TAGE_COLUMN_W-1:0]] = '1;
       end
 
       // index, tag and valid bits captured with the launch
@@ -109,7 +109,7 @@ module nfe_tage
         end
       end
 
-      // a valid bit set in the launch cycle is not seen, like the entry beside it
+      // a valid bit set at the launch edge reads as before, like its entry
       always_ff @(posedge clk_i) begin
         if (rst_i) begin
           valid_q <= '0;
@@ -136,16 +136,16 @@ module nfe_tage
         ) u_ram (
             .clk_i(clk_i),
             .re_i(lookup_i),
-            .raddr_i(idx[TAGE_IDX_W-1:TAGE_COL_W]),
+            .raddr_i(idx[TAGE_IDX_W-1:TAGE_COLUMN_W]),
             .rdata_o(row),
             .we_i(tage_we_i[table_nr][slot]),
-            .waddr_i(tage_idx_i[table_nr][TAGE_IDX_W-1:TAGE_COL_W]),
+            .waddr_i(tage_idx_i[table_nr][TAGE_IDX_W-1:TAGE_COLUMN_W]),
             .wdata_i({TAGE_ROW_ENTRIES{tage_entry_i[table_nr][slot]}}),
-            .wmask_i(wmask)
+            .wmask_i(write_mask)
         );
 
         // an entry never written reads as zeros
-        assign entry = row[idx_q[TAGE_COL_W-1:0]];
+        assign entry = row[idx_q[TAGE_COLUMN_W-1:0]];
         assign reads[slot] = read_valid_q[slot] ?
             '{v: 1'b1, tag: entry.tag, ctr: entry.ctr, u: entry.u}
             : '0;
