@@ -125,7 +125,7 @@ high and no mispredict.
 | branch MPKI, calltree | result only | 22.4 (39.7 with the bimodal base alone) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | branch MPKI, switch dispatch and function-table calls | result only | 43.2, mostly indirect calls of which half are random | `--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70` |
 | micro-ops per cycle, calltree | result only | 0.97 | calltree |
-| lookups replayed by a training write | result only | 3 of 149 writes (uoc_half), 303 of 2,119 (calltree) | same lines |
+| lookups replayed by a BTB or indirect-table write | result only | 3 in 149 cycles with such a write (uoc_half), 35 in 794 (calltree), where 207 further lookups read a bimodal or tagged row in the cycle of its write | same lines |
 | line and branch coverage of the RTL | 90% | 98.0% of lines and 96.5% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
 | synthesis at the slow corner, 2.5 ns, before the micro-op cache and the tagged tables were merged | no negative slack | worst setup slack -340.3 ps (from `satp_i` through the ITLB match into the I-cache PLRU state), 1,053,512 cells, 171,343 um2, 32 macros; the first attempt gave -1207.4 ps on the s1 override through the FTQ bypass into nfe_align and the I-cache output queue, which was then cut | `make synth` |
 
