@@ -1,22 +1,66 @@
 #!/usr/bin/env python3
 import re
 import sys
+from collections import defaultdict
+
+FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF|DHL|DLL)")
+MACRO = re.compile(r"^fake(ram|regfile)")
 
 
 def fail(message):
     sys.exit(f"synth report: {message}")
 
 
+# local cells, area, flop bits and macros of every module, from the per-module sections
+def read_modules(text):
+    modules = {}
+    for section in re.split(r"^=== ", text, flags=re.M)[1:]:
+        name, _, body = section.partition(" ===\n")
+        if name == "design hierarchy":
+            continue
+        area = re.search(r"^\s*Chip area for module '\\(.+)': ([0-9.]+)$", body, re.M)
+        cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", body, re.M)
+        if not area or not cells or area.group(1) != name:
+            fail(f"no cell count or area in the section of {name}")
+        module = {"cells": int(cells.group(1)), "area": float(area.group(2)), "flops": 0, "macros": 0}
+        for line in body[cells.end():].splitlines()[1:]:
+            if not line.strip():
+                break
+            fields = line.split()
+            if len(fields) != 3 or not fields[0].isdigit():
+                fail(f"unparsable cell line in the section of {name}: {line.strip()}")
+            if FLOP.match(fields[2]):
+                module["flops"] += int(fields[0])
+            elif MACRO.match(fields[2]):
+                module["macros"] += int(fields[0])
+        modules[name] = module
+    return modules
+
+
+# unit of a module, the instance under nfe_top that holds it
+def unit_of(name):
+    path = name.partition("$")[2].split(".")
+    return path[1] if len(path) > 1 else "(top)"
+
+
 def main():
     stat_file, paths_file = sys.argv[1:3]
     with open(stat_file) as stat:
-        # totals follow the last heading, the design hierarchy when modules are kept
-        total = stat.read().split("=== design hierarchy ===")[-1]
+        text = stat.read()
+    # totals follow the last heading, the design hierarchy when modules are kept
+    total = text.split("=== design hierarchy ===")[-1]
     cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", total, re.M)
     area = re.search(r"^\s*Chip area for (?:top )?module '\\nfe_top': ([0-9.]+)$", total, re.M)
     macros = re.findall(r"^\s*(\d+)\s+\S+\s+fake(?:ram|regfile)\S*$", total, re.M)
     if not cells or not area:
         fail(f"no cell count or area for nfe_top in {stat_file}")
+
+    units = defaultdict(lambda: {"cells": 0, "area": 0.0, "flops": 0, "macros": 0})
+    for name, module in read_modules(text).items():
+        for key, value in module.items():
+            units[unit_of(name)][key] += value
+    if not units or int(cells.group(1)) != sum(unit["cells"] for unit in units.values()):
+        fail(f"the module sections of {stat_file} do not add up to the total cell count")
 
     paths = []
     with open(paths_file) as report:
@@ -27,7 +71,7 @@ def main():
             paths.append((float(fields[1]), fields[2], fields[3], fields[4]))
     if not paths:
         fail(f"no timed path in {paths_file}")
-    slack, start, end, units = paths[0]
+    slack, start, end, path_units = paths[0]
     failing = sum(1 for path in paths if path[0] < 0)
 
     print(f"cells          {cells.group(1)}")
@@ -36,8 +80,12 @@ def main():
     print(f"worst slack    {slack:.1f} ps at WC, setup, data pins")
     print(f"  start        {start}")
     print(f"  end          {end}")
-    print(f"  units        {units}")
+    print(f"  units        {path_units}")
     print(f"failing paths  {failing} of the {len(paths)} worst endpoints, listed in {paths_file}")
+    print()
+    print(f"{'unit':<16}{'cells':>10}{'area um2':>12}{'flop bits':>11}{'macros':>8}")
+    for name, unit in sorted(units.items(), key=lambda item: -item[1]["area"]):
+        print(f"{name:<16}{unit['cells']:>10}{unit['area']:>12.1f}{unit['flops']:>11}{unit['macros']:>8}")
 
 
 if __name__ == "__main__":
