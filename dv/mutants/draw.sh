@@ -19,6 +19,7 @@ test_of() {
     rtl/bpu/nfe_succ.sv) echo tb-succ ;;
     rtl/bpu/* | rtl/common/nfe_ram_1rw.sv) echo bpu-tb ;;
     rtl/common/nfe_sklansky_add.sv) echo sklansky-tb ;;
+    rtl/common/nfe_ram_1r1w.sv) echo tb-prim ;;
     rtl/ftq/* | rtl/ctrl/*) echo ftq-smoke ;;
     rtl/fetch/nfe_itlb.sv) echo fetch-smoke ;;
     rtl/fetch/nfe_pmp.sv) echo "case tb_itlb_pmp" ;;

@@ -17,7 +17,7 @@ tb_prim_ram_param = -GDEPTH=$(call tb_prim_depth,$(1)) -GWIDTH=$(call tb_prim_wi
   -GMACRO=$(if $(filter macro,$(subst _, ,$(1))),1,0)
 tb_prim_macros = $(if $(filter ram_asap7%,$(1)),+define+NFE_ASAP7_MACROS $(TB_PRIM_MODELS))
 
-.PHONY: tb-prim
+.PHONY: tb-prim tb-build-prim
 
 $(TB_BUILD)/prim/%/tb_prim: rtl/common.f rtl/common/nfe_fifo.sv rtl/common/nfe_skid.sv rtl/common/nfe_arb_rr.sv \
   rtl/common/nfe_ram_1r1w.sv $(TB_PRIM_MODELS) \
@@ -44,6 +44,9 @@ $(TB_VERILATOR) --json-only $(TB_VFLAGS) --top-module tb_nfe_ram_1r1w $(call tb_
 	[ $$found -eq $$expected ] \
 	  || { echo "tb-prim: FAIL, $(1) holds $$found fakeregfile_128x64 macros, expected $$expected"; exit 1; }
 endef
+
+# the benches alone, so that a mutant run times its test apart from the build
+tb-build-prim: $(foreach bench,$(TB_PRIM_BENCHES),$(TB_BUILD)/prim/$(bench)/tb_prim)
 
 # contents start random, as in the harness
 tb-prim: $(foreach bench,$(TB_PRIM_BENCHES),$(TB_BUILD)/prim/$(bench)/tb_prim)
