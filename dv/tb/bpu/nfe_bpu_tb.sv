@@ -94,6 +94,16 @@ module nfe_bpu_tb;
     end
   end
 
+  // a stalled s0 leaves the wait loops below spinning, so the run ends at a cycle limit
+  localparam int unsigned CYCLE_LIMIT = 10000;
+
+  always @(posedge clk) begin
+    if (cycle == CYCLE_LIMIT) begin
+      $display("FAIL watchdog: no end after %0d cycles", CYCLE_LIMIT);
+      $fatal(1, "nfe_bpu_tb failed");
+    end
+  end
+
   // trace of every cycle
   always @(posedge clk) begin
     if (!rst) begin
@@ -526,6 +536,17 @@ module nfe_bpu_tb;
     expect_s1(first, 1'b0, 1'b0, 1'b0, 3, 41'h2000, 1'b0, "page end 1ff8");
     check(trace[first].s0_pred.end_off == 4'd3, "page end 1ff8: s0 prediction end 3");
     check(first == mark + 1, "redirect: s0 writes the target in the cycle after the redirect");
+
+    // a training set or index without its write enable takes no bank
+    train.btb_set = btb_set(41'he040);
+    train.ind_idx = IND_IDX_W'(3);
+    mark = trace.size();
+    send_redirect(CAUSE_MISPREDICT, 41'he000, last_written());
+    step(6);
+    chain = '{41'he000, 41'he020, 41'he040, 41'he060, 41'he080};
+    expect_chain(chain, mark, first, "set and index without write");
+    check(first == mark + 1, "set and index without write: e000 written after the redirect");
+    idle_inputs();
 
     // training write, then a taken jump with one override bubble
     jump_1040 = entry_of(41'h1040, 16, '0, slot_of(1'b1, BR_JUMP, 5, 41'h1800));
