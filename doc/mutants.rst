@@ -86,6 +86,37 @@ I-cache files, the lines of parity checking and of the drops and error lines
 that follow from it. It also keeps the AXI error lines of ``nfe_icache_miss.sv``,
 which end in the same refetch.
 
+The third draw added rows 58 to 65 after the bimodal base and the tagged
+tables moved into 1R1W register files. It was one call that excluded every file
+of the units except ``nfe_tage.sv``, ``nfe_ram_1r1w.sv`` and ``nfe_bpu.sv``:
+
+.. code-block:: text
+
+   DRAW_MATCH='^rtl/(bpu/nfe_tage|common/nfe_ram_1r1w)\.sv:|^rtl/bpu/nfe_bpu\.sv:(assign bank_conflict =|\|\| \(train\.ind_we)' \
+     dv/mutants/draw.sh 8 EXCLUDED_FILE...
+
+The pattern keeps every line of the two new files and, in ``nfe_bpu.sv``, the
+two lines of the bank-conflict rule, which are the only eligible lines that
+the change touched there. Of the 14 eligible lines, 6 were control lines (two
+in ``nfe_bpu.sv`` and four in ``nfe_tage.sv``) and 8 were datapath lines (one in
+``nfe_tage.sv`` and seven in ``nfe_ram_1r1w.sv``).
+
+===== ===================== ========== ==========================================
+rows  file                  class      lines
+===== ===================== ========== ==========================================
+58,60 ``nfe_bpu.sv``        control    bank conflict of indirect and BTB writes
+59,61 ``nfe_tage.sv``       control    valid bits of the tagged tables
+65    ``nfe_tage.sv``       data       tagged read reported to training
+62-64 ``nfe_ram_1r1w.sv``   data       bank select of the macro branch
+===== ===================== ========== ==========================================
+
+Every eligible line of ``nfe_ram_1r1w.sv`` lies in the macro branch, which is
+elaborated only with ``NFE_ASAP7_MACROS`` defined. ``bpu-tb`` and the harness
+build the flop branch, so ``draw.sh`` names ``tb-prim`` as the test of the file.
+Its ASAP7 benches (``ram_asap7_d128_w56`` with one macro bank and
+``ram_asap7_d1024_w2_macro`` with eight) are the only benches that build the
+macro branch.
+
 Table
 -----
 
@@ -123,6 +154,9 @@ test                                      testbench
 ``tb-uoc``, ``tb-succ``                   the make targets of the same name
 ``tb-uoc-replace``                        the replacement order cases of ``dv/tb/uoc``
                                           at 64 sets
+``tb-prim``                               the make target of the same name, the
+                                          FIFO, skid, arbiter and ``nfe_ram_1r1w``
+                                          benches
 ``case NAME``                             directed testbench ``dv/tb/directed/NAME.sv``
 ``harness ARGS``                          top-level harness run ``obj/nfe_harness ARGS``
 ========================================= ==========================================
@@ -234,18 +268,19 @@ waived, each with its reason in the note column.
 Results
 -------
 
-The table holds 52 rows, 27 of control and 25 of datapath lines.
+The table holds 60 rows, 31 of control and 29 of datapath lines.
 
 ======= ======= ====== ======== ========== ========
 unit    control data   killed   equivalent waived
 ======= ======= ====== ======== ========== ========
-bpu     7       7      12       1          1
+bpu     11      8      16       2          1
+common  0       3      3        0          0
 ctrl    4       2      5        0          1
 decode  4       9      13       0          0
 fetch   5       3      8        0          0
 ftq     1       0      1        0          0
 uoc     6       4      9        1          0
-total   27      25     48       2          2
+total   31      29     55       3          2
 ======= ======= ====== ======== ========== ========
 
 The first full run of the table took 44 minutes 28 seconds with
@@ -282,6 +317,55 @@ id  fault                                            test that kills it
 Row 43 is killed by ``bpu-tb``. The harness on ``sw/indirect.elf`` (seed 1,
 ``--resolve 8:40 --ready 70``) kills it as well, at the first prediction that
 the model's indirect table makes and the RTL does not.
+
+Register files
+~~~~~~~~~~~~~~
+
+Rows 58 to 65 ran with ``MUTANT_JOBS=3`` and ``MUTANT_THREADS=1``.
+
+=== ================================================ ========================================
+id  fault                                            result
+=== ================================================ ========================================
+58  an indirect index in the lookup bank stalls s0   killed by ``bpu-tb`` in 78 seconds, at
+    without its write enable                         the case of a set and index without write
+59  a tagged write leaves the valid bit of its       killed by ``bpu-tb`` in 119 seconds,
+    entry clear                                      table 2 does not provide
+60  a BTB set in the lookup bank stalls s0 without   killed by ``bpu-tb`` in 85 seconds, at
+    its write enable                                 the case of a set and index without write
+61  reset sets ``read_valid_q`` of every tagged      proved equivalent (see Row 61)
+    table
+62  the bank read mux of a macro-backed register     killed by ``tb-prim`` in 341 seconds
+    file ORs in all ones
+63  a register file of one macro bank never reads    killed by ``tb-prim`` in 335 seconds
+64  a write goes to every macro bank but the         killed by ``tb-prim`` in 261 seconds
+    addressed one
+65  a valid tagged read is reported to training as   killed by ``bpu-tb`` in 93 seconds, at
+    invalid                                          the metadata of the provider
+=== ================================================ ========================================
+
+``tb-prim`` fails 3 of its 48 runs on each of rows 62 to 64. These are the
+three seeds of the one ASAP7 bench that elaborates the mutated line. Most of
+the time of these rows is the build of the 16 benches.
+
+Rows 58 and 60 did not end at first. Their faults stall s0 whenever the set or
+index on the training port lies in the lookup bank, also with no write.
+``bpu-tb`` drives set and index 0 while training is idle, which is the bank of
+the boot address, so it printed FAIL at the first sequential chain and then
+waited in a loop for a start that s0 never reached. The bench had no cycle
+limit, and its trace grows by one sample per cycle, so both runs were stopped
+by hand after 840 seconds at 6.7 GB each. That is no kill, and the rows were
+run again after two additions to the bench:
+
+* a watchdog that prints ``FAIL watchdog`` and calls ``$fatal`` at cycle
+  10,000, whereas a clean run ends within 300 cycles
+* a directed case that holds the BTB set of 0xe040 (bank 2) and indirect index
+  3 (bank 3) on the training port with both write enables low, redirects to
+  0xe000 and expects the blocks 0xe000 to 0xe080 in consecutive cycles. The
+  specification's bank rule stalls a lookup only for a BTB or indirect-table
+  write to its bank.
+
+The case fails at block 0xe060 under row 58 and at 0xe040 under row 60, and
+the watchdog then ends both runs. The clean bench passes both additions.
 
 Replacement order
 ~~~~~~~~~~~~~~~~~
@@ -479,6 +563,49 @@ part alone took 9 minutes 44 seconds. The miter fails at step 1 when the
 mutant line is changed to ``lookup_i && (lookup_bank != BANK_W'(bank))``, and
 it fails on the lookup rule of the BPU (at step 3 of a bounded run) when
 ``bank_conflict`` is removed from ``s0_stall`` in a copy of ``nfe_bpu.sv``.
+
+Row 61
+~~~~~~
+
+The mutant resets ``read_valid_q`` of every tagged table of ``nfe_tage`` to all
+ones, so that every table reads as valid until the next lookup. A lookup loads
+``read_valid_q`` from ``valid_q``, which reset clears in both copies.
+``nfe_bpu`` uses the outputs of ``nfe_tage`` only while ``s1_valid_q`` is set,
+and that bit is set only in the cycle after an s0 write, which launches a
+lookup.
+
+The miter (``nfe_tage_equiv_top.sv``) holds two parts, like that of row 49:
+
+* ``nfe_tage`` and the mutant on shared free inputs, with
+  ``nfe_ram_1r1w_free.sv`` for the register files and paired reads tied as for
+  row 49. The outputs are asserted equal in every cycle after a lookup made
+  outside reset since the last reset. The valid bits, the captured index and
+  tag, the bimodal column and the register-file outputs are asserted equal in
+  every cycle, and ``read_valid_q`` after such a lookup, so the invariant is
+  1-inductive.
+* ``nfe_bpu`` with its interfaces driven from free ports. An assertion states
+  that ``s1_valid_q`` is set only after an ``s0_lookup`` outside reset since
+  the last reset.
+
+That the outputs matter only while ``s1_valid_q`` is set was checked by
+reading ``nfe_bpu``, as for row 49. They feed the s1 prediction and
+``s1_meta`` alone. The proof runs at the sizes of ``nfe_pkg``, with six tagged
+tables.
+
+The miter passes by k-induction at depth 1 with ``smtbmc bitwuzla`` in 34
+seconds, and ``run.sh 61`` reports it proved equivalent in 62 seconds. Bounded
+runs at depth 8 fail in these variants:
+
+================================================== ====================================
+variant                                            first failure
+================================================== ====================================
+row 59's fault in place of the row's               step 2, valid bits
+row 65's fault in place of the row's               step 3, outputs
+the row's fault, output assertion without the      step 1, outputs
+lookup condition
+``nfe_bpu`` with ``s1_valid_q`` following          step 3, the BPU assertion
+``s0_valid_q`` rather than ``s0_wr``
+================================================== ====================================
 
 CI time
 -------

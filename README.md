@@ -180,3 +180,4 @@ runs, none of which fails a test:
 | mutants 4 and 28 are waived; their miters prove them equivalent only under an assumption on the BTB entries that hit, which `nfe_ctrl_chk` and `nfe_bpu_chk` assert in simulation and no proof covers | the assumption would need an invariant over every way and set of the BTB and over the FTQ metadata; see `doc/mutants.rst` |
 | the proof of mutant row 33 sets undriven bits of its netlist to 0 in both copies, and that the design never reads them at the default size rests on reading | with a free value in each copy the induction did not finish; see `doc/mutants.rst` |
 | the proof of mutant row 49 covers the BTB outputs in the cycles after a lookup, and that `nfe_bpu` uses them in no other cycle rests on reading | a miter of two whole copies of `nfe_bpu` would hold two copies of every prediction array |
+| the proof of mutant row 61 covers the outputs of `nfe_tage` after a lookup since the last reset, at six tagged tables only, and that `nfe_bpu` uses them only while s1 is valid rests on reading | as for row 49 |
