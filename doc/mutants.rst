@@ -321,25 +321,26 @@ the model's indirect table makes and the RTL does not.
 Register files
 ~~~~~~~~~~~~~~
 
-Rows 58 to 65 ran with ``MUTANT_JOBS=3`` and ``MUTANT_THREADS=1``.
+Rows 58 to 65 ran together in 9 minutes 32 seconds with ``MUTANT_JOBS=3`` and
+``MUTANT_THREADS=1``, on the bench with the additions given below.
 
 === ================================================ ========================================
 id  fault                                            result
 === ================================================ ========================================
-58  an indirect index in the lookup bank stalls s0   killed by ``bpu-tb`` in 78 seconds, at
+58  an indirect index in the lookup bank stalls s0   killed by ``bpu-tb`` in 142 seconds, at
     without its write enable                         the case of a set and index without write
-59  a tagged write leaves the valid bit of its       killed by ``bpu-tb`` in 119 seconds,
+59  a tagged write leaves the valid bit of its       killed by ``bpu-tb`` in 142 seconds,
     entry clear                                      table 2 does not provide
-60  a BTB set in the lookup bank stalls s0 without   killed by ``bpu-tb`` in 85 seconds, at
+60  a BTB set in the lookup bank stalls s0 without   killed by ``bpu-tb`` in 143 seconds, at
     its write enable                                 the case of a set and index without write
-61  reset sets ``read_valid_q`` of every tagged      proved equivalent (see Row 61)
-    table
-62  the bank read mux of a macro-backed register     killed by ``tb-prim`` in 341 seconds
+61  reset sets ``read_valid_q`` of every tagged      proved equivalent in 74 seconds
+    table                                            (see Row 61)
+62  the bank read mux of a macro-backed register     killed by ``tb-prim`` in 363 seconds
     file ORs in all ones
-63  a register file of one macro bank never reads    killed by ``tb-prim`` in 335 seconds
-64  a write goes to every macro bank but the         killed by ``tb-prim`` in 261 seconds
+63  a register file of one macro bank never reads    killed by ``tb-prim`` in 363 seconds
+64  a write goes to every macro bank but the         killed by ``tb-prim`` in 323 seconds
     addressed one
-65  a valid tagged read is reported to training as   killed by ``bpu-tb`` in 93 seconds, at
+65  a valid tagged read is reported to training as   killed by ``bpu-tb`` in 65 seconds, at
     invalid                                          the metadata of the provider
 === ================================================ ========================================
 
@@ -593,8 +594,7 @@ reading ``nfe_bpu``, as for row 49. They feed the s1 prediction and
 tables.
 
 The miter passes by k-induction at depth 1 with ``smtbmc bitwuzla`` in 34
-seconds, and ``run.sh 61`` reports it proved equivalent in 62 seconds. Bounded
-runs at depth 8 fail in these variants:
+seconds. Bounded runs at depth 8 fail in these variants:
 
 ================================================== ====================================
 variant                                            first failure
