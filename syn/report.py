@@ -77,6 +77,7 @@ def main():
     print(f"cells          {cells.group(1)}")
     print(f"area           {float(area.group(1)):.1f} um2")
     print(f"macros         {sum(int(count) for count in macros)}")
+    print(f"flop bits      {sum(unit['flops'] for unit in units.values())}")
     print(f"worst slack    {slack:.1f} ps at WC, setup, data pins")
     print(f"  start        {start}")
     print(f"  end          {end}")
