@@ -10,11 +10,22 @@ RTL_F := rtl/nfe.f
 TOP := nfe_top
 SWEEP_ENDS := UOC_SETS=16 UOC_SETS=64 FTQ_DEPTH=16 FTQ_DEPTH=64 TAGE_TABLES=4 TAGE_TABLES=8
 
+# a sweep end at its package default verilates to the same C++ as the default build
+# and is not built again
+param_default = $(shell sed -n 's/^ *localparam int unsigned $(1) = \([0-9]*\);.*/\1/p' rtl/pkg/nfe_pkg.sv)
+end_param = $(word 1,$(subst =, ,$(1)))
+end_value = $(word 2,$(subst =, ,$(1)))
+SWEEP_BUILDS := $(foreach end,$(SWEEP_ENDS),$(if $(filter $(call param_default,$(call end_param,$(end))),$(call end_value,$(end))),,$(end)))
+
+# A make run without -j gives each Verilator build $(1) jobs of its own. A parallel make
+# lends it its jobserver instead, and $(1) then only sets the number of C++ files.
+verilator_jobs = $(if $(filter -j%,$(MAKEFLAGS)),--output-groups $(1),-j $(1))
+
 SW_CFLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -nostdlib -nostartfiles -ffreestanding -static -O2 -T sw/link.ld
 SW_ELFS := sw/calltree.elf sw/smc.elf sw/bb8.elf sw/bb4.elf sw/uoc_half.elf sw/indirect.elf sw/bb4_128.elf \
   sw/bb8_128.elf sw/bb4_200.elf sw/bb4_576.elf sw/bb4_128_mispredict.elf
 
-.PHONY: all sw lint test soak elab sweep model spike clean synth pnr formal mutants coverage
+.PHONY: all sw lint test soak elab sweep sweep-builds builds model spike clean synth pnr formal mutants coverage
 
 all: $(OBJ)/nfe_harness sw
 
@@ -43,13 +54,17 @@ $(SPIKE):
 	$(VENV)/bin/pip install --quiet spike==0.0.5.dev20
 
 # lint: every shipped build, waivers in rtl/lint
-lint:
-	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(RTL_F)
-	slang --top $(TOP) -f $(RTL_F)
-	for build in $(SWEEP_ENDS); do \
-	  verilator --lint-only -Wall --top-module $(TOP) -G$$build rtl/lint/waivers.vlt -f $(RTL_F) || exit 1; \
-	  slang --top $(TOP) -G $$build -f $(RTL_F) || exit 1; \
-	done
+LINT_TARGETS := $(addprefix lint-,default $(subst =,_,$(SWEEP_BUILDS)))
+lint_value = $(lastword $(subst _, ,$(1)))
+lint_param = $(if $(filter default,$(1)),,$(patsubst %_$(call lint_value,$(1)),%,$(1))=$(call lint_value,$(1)))
+
+.PHONY: $(LINT_TARGETS)
+
+lint: $(LINT_TARGETS)
+
+$(LINT_TARGETS): lint-%:
+	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(call lint_param,$*)) rtl/lint/waivers.vlt -f $(RTL_F)
+	slang --top $(TOP) $(addprefix -G ,$(call lint_param,$*)) -f $(RTL_F)
 
 # elab: yosys finds no latch, loop, undriven or multiply driven net
 elab:
@@ -64,15 +79,24 @@ soak: all $(SPIKE)
 	dv/run_tests.sh $(OBJ) $(BUILD)_soak soak
 
 # sweep P=NAME V="values": build every value in parallel, then run the sweep tests at each
+sweep_obj = $(if $(filter $(call param_default,$(1)),$(2)),$(OBJ),$(OBJ)_$(1)_$(2))
+sweep_make = $(MAKE) --no-print-directory $(call sweep_obj,$(1),$(2))/nfe_harness OBJ=$(call sweep_obj,$(1),$(2)) \
+  PARAMS=$(if $(filter $(OBJ),$(call sweep_obj,$(1),$(2))),,-G$(1)=$(2)) >$(OBJ)_$(1)_$(2).log 2>&1
+
 sweep: $(SPIKE) sw harness-cases
-	@pids=""; for value in $(V); do \
-	  $(MAKE) --no-print-directory $(OBJ)_$(P)_$$value/nfe_harness OBJ=$(OBJ)_$(P)_$$value \
-	    PARAMS=-G$(P)=$$value HARNESS_JOBS=4 >$(OBJ)_$(P)_$$value.log 2>&1 & pids="$$pids $$!"; \
-	done; status=0; for pid in $$pids; do wait $$pid || status=1; done; \
+	@pids=""; $(foreach value,$(V),$(call sweep_make,$(P),$(value)) & pids="$$pids $$!";) \
+	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
 	if [ $$status -ne 0 ]; then echo "sweep build failed, see $(OBJ)_$(P)_*.log"; echo "0 passed, 1 failed"; exit 1; fi
-	@status=0; for value in $(V); do \
-	  dv/run_tests.sh $(OBJ)_$(P)_$$value $(BUILD)_$(P)_$$value top || status=1; \
-	done; exit $$status
+	@status=0; $(foreach value,$(V),dv/run_tests.sh $(call sweep_obj,$(P),$(value)) $(BUILD)_$(P)_$(value) top || status=1;) \
+	exit $$status
+
+# the sweep ends apart from the default build, which the target all makes
+sweep-builds:
+	@pids=""; $(foreach end,$(SWEEP_BUILDS),$(call sweep_make,$(call end_param,$(end)),$(call end_value,$(end))) & pids="$$pids $$!";) \
+	status=0; for pid in $$pids; do wait $$pid || status=1; done; exit $$status
+
+# every harness and testbench of test, sweep and coverage, so that one parallel make builds them all
+builds: all harness-cases tb-builds sweep-builds coverage-builds
 
 model:
 	dv/model/run.sh $(BUILD)/model

@@ -18,7 +18,6 @@ mkdir -p "$runs"
     for unit in tb-ftq tb-icache tb-decode tb-uoc tb-prim tb-bpu tb-sklansky tb-directed tb-succ pred-model-tests; do
       printf '%s\tmake --no-print-directory -s %s BUILD=%s\n' "$unit" "$unit" "$build"
     done
-    # after tb-uoc, whose two sizes it reuses
     printf 'tb-uoc-replace\tmake --no-print-directory -s tb-uoc-replace BUILD=%s TB_UOC_REPLACE_SETS="64 16"\n' "$build"
     lists=dv/tests/cases/top_runs.txt
   elif [ "$scope" = soak ]; then
@@ -38,14 +37,16 @@ run_job() {
 }
 export -f run_job
 
-# unit testbenches build into one folder, so they run before the parallel harness runs
+# the bench binaries first, in one parallel make; a bench that does not build fails in its own job
+if [ "$scope" = all ]; then
+  make --no-print-directory -k -j "$jobs" BUILD="$build" tb-builds >"$runs/tb-builds.log" 2>&1
+fi
+
+# the benches run longest, so they start first
 index=0
 while IFS=$'\t' read -r name command; do
   index=$((index + 1))
-  case "$name" in
-    tb-*) run_job "$index" "$name" "$command" "$runs" ;;
-    *) printf '%s\0%s\0%s\0' "$index" "$name" "$command" ;;
-  esac
+  printf '%s\0%s\0%s\0' "$index" "$name" "$command"
 done <"$runs/jobs.tsv" | xargs -0 -n 3 -P "$jobs" bash -c 'run_job "$1" "$2" "$3" '"$runs" _
 
 passed=0

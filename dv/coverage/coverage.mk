@@ -3,16 +3,20 @@ COV_JOBS ?= 8
 COV_RUNS := dv/tests/cases/coverage_runs.txt
 COV_FLAGS := --coverage-line
 
-.PHONY: coverage
+.PHONY: coverage coverage-builds
 
-# line and branch coverage of rtl/ from the harness runs and the FTQ and I-cache benches
-coverage: $(SPIKE) sw harness-cases
-	rm -rf $(COV_BUILD)/data && mkdir -p $(COV_BUILD)/data
+# the instrumented harness and the FTQ and I-cache benches
+coverage-builds: sw harness-cases
 	$(MAKE) --no-print-directory $(COV_BUILD)/obj/nfe_harness OBJ=$(COV_BUILD)/obj HARNESS_JOBS=$(COV_JOBS) \
 	  PARAMS=$(COV_FLAGS) HARNESS_SV="$(HARNESS_SV) dv/coverage/nfe_cov_dump.sv" \
 	  HARNESS_CPP="$(HARNESS_CPP) dv/coverage/nfe_cov_dump.cpp"
-	$(MAKE) --no-print-directory -j2 BUILD=$(COV_BUILD) TB_VFLAGS="$(subst -j 0,-j $(COV_JOBS),$(TB_VFLAGS)) $(COV_FLAGS)" \
+	$(MAKE) --no-print-directory BUILD=$(COV_BUILD) \
+	  TB_VFLAGS="$(TB_BASE_VFLAGS) $(call verilator_jobs,$(COV_JOBS)) $(COV_FLAGS)" \
 	  $(COV_BUILD)/tb/ftq/depth48/tb_ftq $(COV_BUILD)/tb/icache/obj/tb_icache
+
+# line and branch coverage of rtl/ from the harness runs and the FTQ and I-cache benches
+coverage: $(SPIKE) coverage-builds
+	rm -rf $(COV_BUILD)/data && mkdir -p $(COV_BUILD)/data
 	$(COV_BUILD)/tb/ftq/depth48/tb_ftq +seed=1 +cycles=$(TB_FTQ_CYCLES) \
 	  +verilator+coverage+file+$(COV_BUILD)/data/tb_ftq.dat > $(COV_BUILD)/data/tb_ftq.log
 	$(COV_BUILD)/tb/icache/obj/tb_icache +seed=1 +cycles=$(TB_ICACHE_CYCLES) \

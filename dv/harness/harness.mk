@@ -12,9 +12,14 @@ HARNESS_RTL_F ?= rtl/nfe.f
 HARNESS_CHECKERS_F := $(wildcard dv/checkers.f)
 HARNESS_RTL_DEPS := $(wildcard rtl/*.f rtl/*/*.sv dv/checkers.f dv/checkers/*.sv)
 
-HARNESS_VFLAGS := --cc --exe --build -j $(HARNESS_JOBS) --assert --x-assign unique --x-initial unique \
-  --top-module nfe_top -Wno-fatal -CFLAGS "-O2 -std=c++17 -I$(abspath $(HARNESS_DIR))" \
-  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+# -O1 compiles in less than half the time of -O2 and runs about 15 percent slower,
+# which the few dozen lines run on a harness do not win back. The slow path runs once.
+HARNESS_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# an -O in -CFLAGS would come last and override the levels above
+HARNESS_VFLAGS = --cc --exe --build $(call verilator_jobs,$(HARNESS_JOBS)) \
+  --assert --x-assign unique --x-initial unique --top-module nfe_top -Wno-fatal \
+  -CFLAGS "-std=c++17 -I$(abspath $(HARNESS_DIR))" -MAKEFLAGS "$(HARNESS_OPT)"
 
 $(OBJ)/nfe_harness: $(HARNESS_CPP) $(HARNESS_HDR) $(HARNESS_SV) $(HARNESS_RTL_DEPS) $(HARNESS_DIR)/harness.mk
 	@mkdir -p $(OBJ)/harness_build

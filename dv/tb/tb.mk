@@ -1,7 +1,9 @@
 BUILD ?= build
 TB_BUILD := $(BUILD)/tb
 TB_VERILATOR ?= verilator
-TB_VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0
+TB_JOBS ?= $(shell nproc)
+TB_BASE_VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style
+TB_VFLAGS = $(TB_BASE_VFLAGS) $(call verilator_jobs,$(TB_JOBS))
 TB_BASE = $(shell grep -E '^rtl/(pkg|if)/' rtl/nfe.f)
 TB_LIST = $(shell cat $(1) 2>/dev/null)
 
@@ -209,3 +211,11 @@ tb-build-decode: $(TB_BUILD)/decode/obj/tb_decode
 tb-build-succ: $(TB_BUILD)/succ/obj/tb_succ
 tb-build-uoc: $(foreach sets,$(TB_UOC_SETS),$(TB_BUILD)/uoc/sets$(sets)/tb_uoc)
 tb-build-uoc-replace: $(foreach sets,$(TB_UOC_REPLACE_SETS),$(TB_BUILD)/uoc/sets$(sets)/tb_uoc)
+
+# every bench binary, for one parallel make ahead of the runs
+.PHONY: tb-builds
+
+tb-builds: $(foreach depth,$(TB_FTQ_DEPTHS),$(TB_BUILD)/ftq/depth$(depth)/tb_ftq) $(TB_BUILD)/icache/obj/tb_icache \
+  $(TB_BUILD)/decode/obj/tb_decode $(foreach sets,$(TB_UOC_SETS),$(TB_BUILD)/uoc/sets$(sets)/tb_uoc) \
+  $(TB_BUILD)/bpu/Vnfe_bpu_tb $(TB_BUILD)/sklansky/Vtb_nfe_sklansky_add \
+  $(foreach bench,$(TB_DIRECTED),$(TB_BUILD)/directed/$(bench).built) $(TB_BUILD)/succ/obj/tb_succ

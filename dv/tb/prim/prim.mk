@@ -8,6 +8,8 @@ tb_prim_param = $(if $(filter fifo%,$(1)),-GDEPTH=$(patsubst fifo_depth%,%,$(1))
 
 .PHONY: tb-prim
 
+tb-builds: $(foreach bench,$(TB_PRIM_BENCHES),$(TB_BUILD)/prim/$(bench)/tb_prim)
+
 $(TB_BUILD)/prim/%/tb_prim: rtl/common.f rtl/common/nfe_fifo.sv rtl/common/nfe_skid.sv rtl/common/nfe_arb_rr.sv \
   dv/checkers/nfe_fifo_chk.sv dv/checkers/nfe_skid_chk.sv dv/checkers/nfe_arb_rr_chk.sv \
   dv/tb/prim/tb_nfe_fifo.sv dv/tb/prim/tb_nfe_skid.sv dv/tb/prim/tb_nfe_arb_rr.sv dv/tb/prim/prim.mk

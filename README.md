@@ -64,10 +64,22 @@ Software sees the stall event numbers and fault causes in `include/nfe_regs.h`.
 ## Running
 
 The test command used by CI is `bash .ci/run`. It installs the Debian packages
-it needs and Spike into `.venv`, runs the proofs beside lint and elab before
-any build loads the machine, then the unit and top-level tests beside the
-parameter sweeps, and last coverage and the mutant table. The soak runs, synthesis,
-layout and the Murphi models run outside CI.
+it needs and Spike into `.venv`. One parallel make (`make builds`) then builds
+every harness and unit bench that the later steps run, while the proofs, lint
+and elaboration run beside it. That make runs at a lower priority, so that the
+proofs keep well within their time limit, and it is not counted, because a
+build it misses is made again, and fails, in the step that needs it. When the
+builds are done the mutant table starts, and the unit and top-level tests, the
+parameter sweeps and coverage run beside it at a lower priority, since only the
+mutant table has wall-clock limits. The soak runs, synthesis, layout and the
+Murphi models run outside CI.
+
+Every harness is compiled at `-O1` (`HARNESS_OPT`), which takes less than half
+the processor time of `-O2` and runs about 15% slower. A sweep end at its
+package default (`UOC_SETS` 64) verilates to the same C++ as the default build,
+so `make sweep` and `make lint` use the default build for it. A make run with
+`-j` shares its jobs with the Verilator builds below it, and a make run without
+`-j` gives each harness `HARNESS_JOBS` jobs and each unit bench `TB_JOBS` jobs.
 
 No verdict depends on the machine's load. The harness stops a run at its own
 cycle limit, and `dv/run_tests.sh` also limits each harness run to 900 seconds
@@ -86,6 +98,7 @@ mutant row 607 s with its build.
 | `make test` | unit testbenches, the prediction model's tests and the top-level runs of `dv/tests/cases/top_runs.txt` |
 | `make soak` | the longer runs of `dv/tests/cases/soak_runs.txt` (outside CI) |
 | `make sweep P=UOC_SETS V="16 64"` | builds and runs the sweep tests of `dv/tests/cases/sweep_runs.txt` at each value |
+| `make -j8 builds` | builds every harness and unit bench of `make test`, the sweeps and `make coverage` |
 | `make formal` | SymbiYosys proofs of FTQ ordering and progress, training latency, queue integrity and micro-op cache inclusion |
 | `make coverage` | line and branch coverage of the RTL from the runs of `dv/tests/cases/coverage_runs.txt` and two unit benches, fails below 90% |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy and runs its test, or its equivalence miter for a row recorded as equivalent |
