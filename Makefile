@@ -17,8 +17,8 @@ end_param = $(word 1,$(subst =, ,$(1)))
 end_value = $(word 2,$(subst =, ,$(1)))
 SWEEP_BUILDS := $(foreach end,$(SWEEP_ENDS),$(if $(filter $(call param_default,$(call end_param,$(end))),$(call end_value,$(end))),,$(end)))
 
-# A make run without -j gives each Verilator build $(1) jobs of its own. A parallel make
-# lends it its jobserver instead, and $(1) then only sets the number of C++ files.
+# a make run without -j gives each Verilator build $(1) jobs of its own, and a parallel make
+# lends it its jobserver instead, where $(1) only sets the number of C++ files
 verilator_jobs = $(if $(filter -j%,$(MAKEFLAGS)),--output-groups $(1),-j $(1))
 
 SW_CFLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -nostdlib -nostartfiles -ffreestanding -static -O2 -T sw/link.ld

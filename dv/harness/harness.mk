@@ -13,7 +13,7 @@ HARNESS_CHECKERS_F := $(wildcard dv/checkers.f)
 HARNESS_RTL_DEPS := $(wildcard rtl/*.f rtl/*/*.sv dv/checkers.f dv/checkers/*.sv)
 
 # -O1 compiles in less than half the time of -O2 and runs about 15 percent slower,
-# which the few dozen lines run on a harness do not win back. The slow path runs once.
+# which the few dozen lines run on a harness do not win back, and the slow path runs once
 HARNESS_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # an -O in -CFLAGS would come last and override the levels above
