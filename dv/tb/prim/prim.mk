@@ -19,6 +19,8 @@ tb_prim_macros = $(if $(filter ram_asap7%,$(1)),+define+NFE_ASAP7_MACROS $(TB_PR
 
 .PHONY: tb-prim tb-build-prim
 
+tb-builds: $(foreach bench,$(TB_PRIM_BENCHES),$(TB_BUILD)/prim/$(bench)/tb_prim)
+
 $(TB_BUILD)/prim/%/tb_prim: rtl/common.f rtl/common/nfe_fifo.sv rtl/common/nfe_skid.sv rtl/common/nfe_arb_rr.sv \
   rtl/common/nfe_ram_1r1w.sv $(TB_PRIM_MODELS) \
   dv/checkers/nfe_fifo_chk.sv dv/checkers/nfe_skid_chk.sv dv/checkers/nfe_arb_rr_chk.sv \
