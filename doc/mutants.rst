@@ -127,6 +127,13 @@ test                                      testbench
 ``harness ARGS``                          top-level harness run ``obj/nfe_harness ARGS``
 ========================================= ==========================================
 
+Make variables can follow a ``tb-`` test to select a part of its bench, for
+example ``tb-icache TB_ICACHE_SEEDS=1`` or ``tb-uoc TB_UOC_SETS=16
+TB_UOC_SEEDS= TB_UOC_CASES=uoc_incl_cross_line_evict``, where an empty value
+runs none. They are passed to the build as well as to the run, so that only
+the named size of the micro-op cache is built. A value cannot hold a space, so
+such a test names one size.
+
 A row recorded as ``equivalent`` also has a miter ``dv/mutants/equiv/ID.sby``
 (see Equivalence proofs), which settles it in place of the test.
 
@@ -207,9 +214,11 @@ timeout           a test runs past ``MUTANT_TIMEOUT`` seconds of wall clock,
 Once a row is decided, the builds of its copy are removed and its logs stay,
 so the disk holds at most ``MUTANT_JOBS`` builds at a time.
 
-The script prints one line per mutant and then
-``N killed, N proved equivalent, N survived, N not run``, and ``.ci/run``
-copies these lines into its output. The script fails when a row was not run,
+The script prints one line per mutant, with its result, its wall-clock
+seconds and its processor seconds (user and system time of every process of
+the row, from bash ``times``), and then
+``N killed, N proved equivalent, N survived, N not run``. ``.ci/run`` copies
+these lines into its output. The script fails when a row was not run,
 when a proof failed, or when a survivor is neither waived nor recorded as
 ``survived``. A row recorded as ``survived`` would be an open finding listed
 among the known issues of the README, and the script names it as a known
@@ -230,6 +239,40 @@ variable           default             meaning
 A survivor first gets another existing test. If none kills it, it gets a new
 directed test, or it is proved equivalent by a miter. At most two rows can be
 waived, each with its reason in the note column.
+
+Builds
+~~~~~~
+
+Most of the time of a row goes to building its test, while a one-line fault
+changes only a few of the C++ files that Verilator generates. The script
+therefore compiles through ccache when it is installed, with the cache in
+``build/mutants/ccache`` and paths taken relative to the copy. Before any row
+starts, each build that two or more of the selected rows need is made once in
+an unmutated copy (``build/mutants/seed_<build>``, a line starting with
+``seed`` in the output), and those rows wait for it. A seeded build is
+verilated with one C++ file per compile (``--output-groups 0``), so that a row
+compiles only the files its fault changes. A fault that changes the class
+header of the model, which every file includes, still compiles all of it, as
+row 48 does in the harness. A build that no other row shares keeps the usual
+grouping, because file by file a full compile costs about half as much again
+(the I-cache bench took 157 processor seconds against 108 in one unit).
+Without ccache the script says so and compiles every build in full, with the
+same results.
+
+Each file is hashed by its contents, so a hit does not depend on the copy
+that filled the cache. ccache needs the sloppiness
+``pch_defines,time_macros`` for the precompiled header of the model and
+``include_file_mtime,include_file_ctime`` for the headers that Verilator
+writes just before the compile.
+
+The harness of a mutant is compiled at ``-O0`` (``HARNESS_OPT``) in place of
+``-O2``, since the mutant's run lasts seconds. It keeps ``--assert``, the X
+settings and every checker of the default build. The unit benches keep their
+own optimization levels.
+
+Proofs start first, because the miter of row 33 takes longest, then the seed
+builds and then the rows, each ordered by the kind of test so that the largest
+builds start first.
 
 Results
 -------
@@ -312,8 +355,8 @@ where the pointer stands before the fill. The aging case found that the victim
 search wrapped its way index at 8 rather than at the way count, so that with
 the pointer at 3 to 5 a line write waited for the next redirect although a way
 was free. The search was fixed, and both cases pass at 64 and 16 sets.
-``MUTANT_JOBS=3 MUTANT_THREADS=2 dv/mutants/run.sh 57`` kills row 57 in 217
-seconds, including the build of one size.
+Row 57 runs the round-robin case alone at 16 sets, where block 13 misses at
+cycle 531.
 
 Waived rows
 ~~~~~~~~~~~
@@ -339,6 +382,13 @@ id  reason for the waiver
     limit of its start, and starts that share a BTB entry share their limit,
     because set and tag hold start bits 30 to 1.
 === =========================================================================
+
+The mutant step still runs both rows, each with the cheapest bench that
+contains its line, and both must survive there as they survive every test.
+Row 4 runs ``ftq-smoke``, which holds ``nfe_ctrl`` and so
+``nfe_ctrl_train``. Row 28 runs ``bpu-tb`` in place of the two harness runs it
+named before, since the bench builds ``nfe_bpu`` whole and its runs reach
+the s1 stage that holds the line.
 
 ======== ==================== ============================================ ==================================
 id       miter                assumption                                   checker assertion
@@ -483,11 +533,88 @@ CI time
 -------
 
 The mutant step of ``.ci/run`` runs every row with ``MUTANT_JOBS`` set to the
-number of cores and ``MUTANT_THREADS=1``. In the clean-clone run given in the
-README (8 cores, with a synthesis running beside it) the step took about 25
-minutes. The six harness rows took 479 to 607 seconds each, since each builds
-the whole harness, the nine ``tb-uoc`` rows up to 525 seconds, the miters of
-rows 33 and 49 took 271 and 57 seconds, and every other row less than 200
-seconds. The miter of row 33 took 224 seconds alone at a load average of 3 to
-8 and 599 seconds at 20 to 28, and ``MUTANT_TIMEOUT`` bounds it at 1,200
-seconds.
+number of cores and ``MUTANT_THREADS=1``. It needs the Debian package
+``ccache``, without which every build compiles in full.
+
+Shortest killing tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each row below was run against the parts of its former test one at a time,
+and its test now names the cheapest part that kills it. Rows 51, 55 and 56
+moved to ``fetch-smoke``, which builds the same fetch units with a smaller
+bench. Each of these tests passes on the unmutated copy.
+
+====================== ============================================== =========================================
+rows                   test                                           first failure
+====================== ============================================== =========================================
+6, 12, 17              ``bpu-tb`` (was the harness)                   a return-stack snapshot (6, 17), the
+                                                                      first block of the sequential case (12)
+31, 32, 35, 36, 37, 40 ``tb-uoc TB_UOC_SETS=16 TB_UOC_SEEDS=``        block 2 of the case misses (31, 32, 37,
+                       ``TB_UOC_CASES=uoc_incl_cross_line_evict``     40) or returns wrong micro-ops (35, 36)
+34                     ``tb-uoc TB_UOC_SETS=16 TB_UOC_SEEDS=1         wrong micro-op in the random run of seed
+                       TB_UOC_CASES=``                                1 at cycle 193
+42                     ``tb-uoc TB_UOC_SETS=16 TB_UOC_SEEDS=4         hit rate 66% in the loop run of seed 4,
+                       TB_UOC_CASES=``                                below its floor of 70%
+57                     ``tb-uoc-replace TB_UOC_REPLACE_SETS=16        block 13 misses at cycle 531
+                       TB_UOC_REPLACE_CASES=uoc_replace_round_robin``
+51, 55, 56             ``fetch-smoke`` (was ``tb-icache``)            a fetch timeout at cycle 5305 (51) and
+                                                                      2005 (55), an unexpected fault at
+                                                                      cycle 7 (56)
+52                     ``tb-icache TB_ICACHE_SEEDS=1``                no progress in the ``parity_0`` scenario
+                                                                      at cycle 3540
+18, 21, 23, 24, 30     ``tb-decode TB_DECODE_SEEDS=1``                seed 1 of the bench
+44, 46, 50             ``tb-succ TB_SUCC_SEEDS=1``                    seed 1 of the bench
+====================== ============================================== =========================================
+
+At 16 sets row 42 fails only the hit-rate floor. At 64 sets the random run of
+seed 2 also delivers a wrong micro-op at cycle 19,190, which costs a build of
+its own. Row 52 survives ``fetch-smoke``. The waived rows 4 and 28 run
+``ftq-smoke`` and ``bpu-tb`` (see Waived rows).
+
+Measured cost
+~~~~~~~~~~~~~
+
+Processor seconds are the user and system time of every process of a row,
+printed by ``run.sh``. The earlier script was measured with
+``/usr/bin/time`` on one row of each kind, which stands for the other rows of
+that kind. Both ran with ``MUTANT_JOBS=4`` and ``MUTANT_THREADS=1`` on the
+8-core machine beside a synthesis and other builds, at a load average of 3 to
+15, which inflates processor time as well as wall clock.
+
+========================= ============================ ============= ============
+rows                      test now                     before, s     now, s
+========================= ============================ ============= ============
+6, 12, 17                 ``bpu-tb``                   338 (row 10)  14 to 15
+10, 48                    harness, ``--random 5000``   338 (row 10)  36, 113
+28                        ``bpu-tb``                   above 338     13
+31, 32, 35, 36, 37, 40    ``tb-uoc``, one case         263 (row 31)  17 to 38
+34, 42                    ``tb-uoc``, one seed         263 (row 31)  32
+57                        ``tb-uoc-replace``, one case 95            23
+51, 55, 56                ``fetch-smoke``              132 (row 51)  13, 40, 43
+52                        ``tb-icache``, one seed      132 (row 51)  103
+9                         ``fetch-smoke``              46            14
+18, 21, 23, 24, 30        ``tb-decode``, one seed      53 (row 18)   16 to 36
+44, 46, 50                ``tb-succ``, one seed        23 (row 44)   5 to 8
+33, 49                    miters                       not measured  148, 34
+========================= ============================ ============= ============
+
+The seed builds of that run took 153 seconds (harness), 97 (``tb-uoc`` at 16
+sets), 53 (``fetch-smoke`` and ``tb-decode``), 42 (``bpu-tb``) and 24
+(``tb-succ``). The run of every row above and row 4, with these seeds, took
+1,398 processor seconds and 6 minutes 1 second of wall clock at four jobs, at
+a load average of 3 to 11. Rows 10 and 48 show the two cases of a harness row: row 10 changes two
+generated files and row 48 the class header. Rows 4 and 52 are the only rows
+of their tests in that run and build without a seed, as before. Row 4 kept
+its test.
+
+Of the other 21 rows, rows 1, 2, 3, 5, 8, 13, 43 and 53 ran with the same
+builds at a load average near 14, rows 1 to 5 with seeds. The share of the 21
+rows is estimated from them at about 400 processor seconds: 104 for the seed
+of ``decode-smoke`` and 28 to 30 for each of its eight rows, 49 for the seed
+of ``ftq-smoke`` and 8 for each of its rows, and under 30 for each of the
+rest. The whole table therefore needs about 1,800 processor seconds. The
+earlier script needed about 6,700, counting each row at the cost measured for
+its kind. At eight jobs the longest chain is the harness
+seed followed by row 48, about 270 seconds, and the miter of row 33 takes
+about 150, so the step is expected to take 4 to 5 minutes of an otherwise idle
+8-core machine. The whole table has not been run with this script.

@@ -12,8 +12,13 @@ HARNESS_RTL_F ?= rtl/nfe.f
 HARNESS_CHECKERS_F := $(wildcard dv/checkers.f)
 HARNESS_RTL_DEPS := $(wildcard rtl/*.f rtl/*/*.sv dv/checkers.f dv/checkers/*.sv)
 
-HARNESS_VFLAGS := --cc --exe --build -j $(HARNESS_JOBS) --assert --x-assign unique --x-initial unique \
-  --top-module nfe_top -Wno-fatal -CFLAGS "-O2 -std=c++17 -I$(abspath $(HARNESS_DIR))" \
+# C++ optimization and output groups, set to -O0 and 0 by the mutant runner
+HARNESS_OPT ?= -O2
+HARNESS_GROUPS ?=
+
+HARNESS_VFLAGS := --cc --exe --build -j $(HARNESS_JOBS) $(if $(HARNESS_GROUPS),--output-groups $(HARNESS_GROUPS)) \
+  --assert --x-assign unique --x-initial unique \
+  --top-module nfe_top -Wno-fatal -CFLAGS "$(HARNESS_OPT) -std=c++17 -I$(abspath $(HARNESS_DIR))" \
   -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
 
 $(OBJ)/nfe_harness: $(HARNESS_CPP) $(HARNESS_HDR) $(HARNESS_SV) $(HARNESS_RTL_DEPS) $(HARNESS_DIR)/harness.mk

@@ -5,20 +5,33 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 repo=$PWD
 table=dv/mutants/mutants.tsv
-root=${MUTANT_ROOT:-build/mutants}
 jobs=${MUTANT_JOBS:-4}
 threads=${MUTANT_THREADS:-2}
 limit=${MUTANT_TIMEOUT:-1200}
 export SPIKE=${SPIKE:-$repo/.venv/bin/spike}
 export MUTANT_THREADS=$threads
+mkdir -p "${MUTANT_ROOT:-build/mutants}"
+root=$(cd "${MUTANT_ROOT:-build/mutants}" && pwd)
 source=$root/source
-vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$threads")
-mkdir -p "$root"
+
+# compiler cache, filled by unmutated seed builds. Paths are taken relative to the copy and
+# every included file is hashed by content, so a hit does not depend on the copy. The sloppiness
+# lets ccache handle the precompiled header and the headers that Verilator writes just before
+# the compile.
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$root/ccache CCACHE_BASEDIR=$root
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+else
+  echo "ccache not found, every mutant compiles its tests in full"
+fi
 
 field() { awk -F'\t' -v id="$1" -v col="$2" '$1 == id { print $col }' "$table"; }
 
-# build one test in the current copy
+# build one test in the current copy, with groups=0 one generated file per compile
 build() {
+  local vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$threads")
+  vflags+=(${groups:+--output-groups "$groups"})
+  local tb_vflags="--timing --assert -Wno-fatal -Wno-lint -Wno-style -j $threads${groups:+ --output-groups $groups}"
   case $1 in
     bpu-tb)
       verilator "${vflags[@]}" --top-module nfe_bpu_tb -Mdir obj/bpu -f dv/tb/bpu/nfe_bpu_tb.f ;;
@@ -41,10 +54,9 @@ build() {
     case)
       verilator "${vflags[@]}" --top-module "$2" -Mdir "obj/$2" -f rtl/nfe.f "dv/tb/directed/$2.sv" ;;
     harness)
-      make --no-print-directory OBJ=obj HARNESS_JOBS="$threads" obj/nfe_harness sw harness-cases ;;
-    tb-*)
-      make --no-print-directory BUILD=build \
-        TB_VFLAGS="--timing --assert -Wno-fatal -Wno-lint -Wno-style -j $threads" "tb-build-${1#tb-}" ;;
+      make --no-print-directory OBJ=obj HARNESS_JOBS="$threads" HARNESS_OPT=-O0 HARNESS_GROUPS="${groups:-}" \
+        obj/nfe_harness sw harness-cases ;;
+    tb-*) make --no-print-directory BUILD=build TB_VFLAGS="$tb_vflags" "tb-build-${1#tb-}" "${@:2}" ;;
     *) echo "unknown test $1"; return 1 ;;
   esac
 }
@@ -67,19 +79,87 @@ run() {
   esac
 }
 
+# tests of one row, separated by semicolons, "clean" has every test of the table
+tests_of() {
+  if [ "$1" = clean ]; then
+    awk -F'\t' '$1 ~ /^[0-9]+$/ { print $9 }' "$table" | tr ';' '\n' | sed 's/^ *//' | sort -u | paste -sd';'
+  else
+    echo "${MUTANT_TEST:-$(field "$1" 9)}"
+  fi
+}
+
+# builds of one test, each written as a test that makes that build alone
+needs() {
+  local kind=$1 variable sets word
+  shift
+  case $kind in
+    case) echo "case $1" ;;
+    tb-uoc | tb-uoc-replace)
+      variable=TB_UOC_SETS
+      sets="64 16"
+      [ "$kind" = tb-uoc ] || { variable=TB_UOC_REPLACE_SETS; sets=64; }
+      for word in "$@"; do [ "${word%%=*}" != "$variable" ] || sets=${word#*=}; done
+      for word in $sets; do echo "tb-uoc TB_UOC_SETS=$word"; done ;;
+    *) echo "$kind" ;;
+  esac
+}
+
+seeded() {
+  local name
+  while IFS= read -r name; do [ "${users[$name]:-0}" -ge 2 ] || return 1; done < <(needs "$@")
+}
+
+row_needs() {
+  local list test words
+  IFS=';' read -ra list <<<"$(tests_of "$1")"
+  for test in "${list[@]}"; do
+    read -ra words <<<"$test"
+    needs "${words[@]}"
+  done | sort -u
+}
+
+# rough processor seconds of a full build of each kind of test
+weight() {
+  case $1 in
+    harness) echo 130 ;;
+    tb-icache | decode-smoke) echo 100 ;;
+    tb-uoc* | fetch-smoke) echo 60 ;;
+    tb-decode | ftq-smoke | bpu-tb) echo 40 ;;
+    *) echo 20 ;;
+  esac
+}
+
+# processor seconds from the output of times, which must run in the shell whose children it
+# counts and not in a command substitution
+cpu_seconds() {
+  awk 'END { split($1, user, /[ms]/); split($2, kernel, /[ms]/)
+    printf "%.0f", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] }' "$1"
+}
+
+# unmutated build that several rows share
+seed_build() {
+  local name=$1 dir=$root/seed_${1// /_} words result=built start=$SECONDS
+  rm -rf "$dir"
+  cp -a "$source" "$dir"
+  read -ra words <<<"$name"
+  (cd "$dir" && mkdir -p obj && groups=0 build "${words[@]}") >"$dir/build.log" 2>&1 || result="build error"
+  times >"$dir/times"
+  printf 'seed %s\t%s\t%ss\t%ss processor\n' "$name" "$result" "$((SECONDS - start))" "$(cpu_seconds "$dir/times")"
+  rm -rf "$dir/obj" "$dir/build"
+  echo "$result" >"$dir/done"
+}
+
 # one mutant in its own copy, "clean" runs every test unmodified
 mutate_and_test() {
   local id=$1 dir=$root/$1 file line old new tests start=$SECONDS
   rm -rf "$dir"
   cp -a "$source" "$dir"
-  if [ "$id" = clean ]; then
-    tests=$(awk -F'\t' '$1 ~ /^[0-9]+$/ { print $9 }' "$table" | tr ';' '\n' | sed 's/^ *//' | sort -u | paste -sd';')
-  else
+  tests=$(tests_of "$id")
+  if [ "$id" != clean ]; then
     file=$(field "$id" 2)
     line=$(field "$id" 3)
     old=$(field "$id" 7)
     new=$(field "$id" 8)
-    tests=${MUTANT_TEST:-$(field "$id" 9)}
     if ! sed -n "${line}p" "$dir/$file" | grep -qF -- "$old"; then
       echo "line gone" >"$dir/result"
     else
@@ -112,6 +192,8 @@ mutate_and_test() {
         read -ra words <<<"$test"
         index=$((index + 1))
         log=test_$index.log
+        # a seeded build compiles each generated file apart, so that it can hit the cache
+        if seeded "${words[@]}"; then groups=0; else groups=; fi
         build "${words[@]}" >>build.log 2>&1 || { echo "build error" >result; exit; }
         code=0
         timeout "$limit" bash -c "$(declare -f run); run \"\$@\"" run "${words[@]}" >"$log" 2>&1 || code=$?
@@ -125,7 +207,9 @@ mutate_and_test() {
       echo "$outcome" >result
     )
   fi
-  printf '%s\t%s\t%ss\n' "$id" "$(cat "$dir/result")" "$((SECONDS - start))" | tee "$dir/line"
+  times >"$dir/times"
+  printf '%s\t%s\t%ss\t%ss processor\n' "$id" "$(cat "$dir/result")" "$((SECONDS - start))" \
+    "$(cpu_seconds "$dir/times")" | tee "$dir/line"
 
   # the logs stay, the builds of a finished row would fill the disk
   rm -rf "$dir/obj" "$dir/build" "$dir"/obj_* "$dir"/build_*
@@ -139,9 +223,62 @@ tar -C "$repo" --exclude=./build --exclude='./build_*' --exclude=./obj --exclude
 
 ids=("$@")
 [ ${#ids[@]} -gt 0 ] || mapfile -t ids < <(awk -F'\t' '$1 ~ /^[0-9]+$/ { print $1 }' "$table")
+
+# a build that two or more rows need is seeded, and those rows wait for it
+declare -A users=() waits_for=()
 for id in "${ids[@]}"; do
+  [ "$id" != clean ] && [ "$(field "$id" 10)" != equivalent ] || continue
+  while IFS= read -r name; do users[$name]=$((${users[$name]:-0} + 1)); done < <(row_needs "$id")
+done
+seeds=()
+while IFS= read -r name; do
+  [ "${users[$name]}" -lt 2 ] || seeds+=("seed:$name")
+done < <(for name in "${!users[@]}"; do printf '%s\t%s\n' "$(weight "${name%% *}")" "$name"; done |
+  sort -t$'\t' -k1,1nr -k2 | cut -f2)
+for id in "${ids[@]}"; do
+  [ "$id" != clean ] && [ "$(field "$id" 10)" != equivalent ] || continue
+  while IFS= read -r name; do
+    [ "${users[$name]}" -lt 2 ] || waits_for[$id]+="$root/seed_${name// /_}/done "
+  done < <(row_needs "$id")
+done
+rm -rf "$root"/seed_*
+
+# proofs first, since row 33 has the longest, then the seeds, then the rows with the heaviest first
+proofs=()
+rows=()
+while IFS=$'\t' read -r _ id; do
+  if [ "$(field "$id" 10)" = equivalent ]; then proofs+=("$id"); else rows+=("$id"); fi
+done < <(for id in "${ids[@]}"; do
+  [ "$id" = clean ] || printf '%s\t%s\n' "$(weight "$(tests_of "$id" | sed 's/[ ;].*//')")" "$id"
+done | sort -s -t$'\t' -k1,1nr)
+queue=()
+[[ " ${ids[*]} " != *" clean "* ]] || queue+=(clean)
+queue+=("${proofs[@]}" "${seeds[@]}" "${rows[@]}")
+
+ready() {
+  local marker
+  for marker in ${waits_for[$1]:-}; do [ -f "$marker" ] || return 1; done
+}
+
+while [ ${#queue[@]} -gt 0 ]; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n || true; done
-  mutate_and_test "$id" &
+  pick=
+  for index in "${!queue[@]}"; do
+    if [[ ${queue[$index]} == seed:* ]] || ready "${queue[$index]}"; then
+      pick=$index
+      break
+    fi
+  done
+  if [ -z "$pick" ]; then
+    wait -n || sleep 1
+    continue
+  fi
+  entry=${queue[$pick]}
+  queue=("${queue[@]:0:pick}" "${queue[@]:pick+1}")
+  case $entry in
+    seed:*) seed_build "${entry#seed:}" & ;;
+    *) mutate_and_test "$entry" & ;;
+  esac
 done
 wait
 
