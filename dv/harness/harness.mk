@@ -15,9 +15,12 @@ HARNESS_RTL_DEPS := $(wildcard rtl/*.f rtl/*/*.sv dv/checkers.f dv/checkers/*.sv
 # -O1 compiles in less than half the time of -O2 and runs about 15 percent slower,
 # which the few dozen lines run on a harness do not win back, and the slow path runs once
 HARNESS_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# output groups, set to 0 by the mutant runner so that its compiler cache sees one file a compile
+HARNESS_GROUPS ?=
 
 # an -O in -CFLAGS would come last and override the levels above
 HARNESS_VFLAGS = --cc --exe --build $(call verilator_jobs,$(HARNESS_JOBS)) \
+  $(if $(HARNESS_GROUPS),--output-groups $(HARNESS_GROUPS)) \
   --assert --x-assign unique --x-initial unique --top-module nfe_top -Wno-fatal \
   -CFLAGS "-std=c++17 -I$(abspath $(HARNESS_DIR))" -MAKEFLAGS "$(HARNESS_OPT)"
 
