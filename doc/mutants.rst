@@ -389,7 +389,10 @@ id  fault                                            result
 
 ``tb-prim`` fails 3 of its 48 runs on each of rows 62 to 64. These are the
 three seeds of the one ASAP7 bench that elaborates the mutated line. Most of
-the time of these rows is the build of the 16 benches.
+the time of these rows was the build of the 16 benches, so the table names
+that bench alone (``TB_PRIM_BENCHES``): the stacked 1,024 x 2 array for rows
+62 and 64 and the single-macro 128 x 56 array for row 63. Run that way, each
+row was killed in 7 or 8 seconds after a shared build of 61 seconds.
 
 Rows 58 and 60 did not end at first. Their faults stall s0 whenever the set or
 index on the training port lies in the lookup bank, also with no write.
