@@ -104,7 +104,7 @@ mutant row 607 s with its build.
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy and runs its test, or its equivalence miter for a row recorded as equivalent |
 | `make mutants-equiv` | the equivalence miters of `dv/mutants/equiv` alone |
 | `make model` | runs the Murphi inclusion models (outside CI, needs Debian's rumur) |
-| `make synth` | OpenROAD-flow-scripts synthesis on ASAP7 with `syn/config.mk`, then OpenSTA at the slow corner (outside CI) |
+| `make synth` | OpenROAD-flow-scripts synthesis on ASAP7 with `syn/config.mk`, then OpenSTA at the slow corner, and a report of the totals, the worst path and each unit (outside CI, about an hour) |
 | `make pnr` | the whole flow (outside CI, not completed, see the known issues) |
 
 `obj/nfe_harness --elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70`
@@ -140,7 +140,26 @@ high and no mispredict.
 | micro-ops per cycle, calltree | result only | 0.98 | calltree |
 | lookups replayed by a BTB or indirect-table write | result only | 3 in 149 cycles with such a write (uoc_half), 35 in 794 (calltree), where 207 further lookups read a bimodal or tagged row in the cycle of its write | same lines |
 | line and branch coverage of the RTL | 90% | 98.0% of lines and 96.5% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
-| synthesis at the slow corner, 2.5 ns, before the micro-op cache and the tagged tables were merged | no negative slack | worst setup slack -340.3 ps (from `satp_i` through the ITLB match into the I-cache PLRU state), 1,053,512 cells, 171,343 um2, 32 macros; the first attempt gave -1207.4 ps on the s1 override through the FTQ bypass into nfe_align and the I-cache output queue, which was then cut | `make synth` |
+| synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -4,435.7 ps, 2,626,954 cells, 462,803 um2, 142 macros, 221,981 flop bits; before the bimodal base and the tagged tables moved into register files, -4,791.7 ps, 2,733,503 cells, 490,048 um2, 176 macros, 238,378 flop bits. Both worst paths run from a tag register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into the decision stage's way-clear register | `make synth` |
+| synthesis before the micro-op cache and the tagged tables were merged | no negative slack | worst setup slack -340.3 ps (from `satp_i` through the ITLB match into the I-cache PLRU state), 1,053,512 cells, 171,343 um2, 32 macros | `make synth` of an earlier release |
+
+`make synth` also prints cells, area, flop bits and macros per unit. The
+figures before and after the bimodal base and the tagged tables moved into
+register files:
+
+| unit | cells | area (um2) | flop bits | macros |
+| --- | --- | --- | --- | --- |
+| `u_uoc` | 1,287,674 / 1,287,776 | 237,100 / 237,073 | 87,008 / 87,008 | 60 / 60 |
+| `u_ftq` | 413,725 / 413,762 | 51,702 / 51,711 | 55,235 / 55,235 | 0 / 0 |
+| `u_uopq` | 346,123 / 338,654 | 40,454 / 39,037 | 17,304 / 17,304 | 0 / 0 |
+| `u_icache` | 317,077 / 317,017 | 62,308 / 62,316 | 31,042 / 31,042 | 16 / 16 |
+| `u_bpu` | 239,288 / 141,356 | 82,255 / 56,605 | 35,786 / 19,389 | 100 / 66 |
+| `u_decode` | 39,152 / 38,211 | 4,548 / 4,426 | 2,536 / 2,536 | 0 / 0 |
+| `u_align` | 32,468 / 32,351 | 3,688 / 3,649 | 1,574 / 1,574 | 0 / 0 |
+| `u_itlb` | 30,494 / 30,324 | 4,251 / 4,246 | 3,652 / 3,652 | 0 / 0 |
+| `u_decode_skid` | 16,414 / 16,414 | 2,326 / 2,326 | 2,896 / 2,896 | 0 / 0 |
+| `u_ctrl` | 9,401 / 9,402 | 1,252 / 1,252 | 1,345 / 1,345 | 0 / 0 |
+| top level | 1,687 / 1,687 | 164 / 164 | 0 / 0 | 0 / 0 |
 
 Prediction bubbles are counted by the harness from the observation points:
 the cycles without an s0 write between a taken block's s0 write and the s0
@@ -158,7 +177,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | micro-op cache hit rate 93.41% and 92.16% on the half-capacity kernels with random entry offsets (target 95%) | sets that the loop overfills, and a footprint of 4-instruction blocks that needs more lines than the cache has while a line holds micro-ops of one window only; listed as failing runs |
 | sustained delivery of 3.27 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.55 on 128 blocks of 8 with gaps (targets 3.7 and 5.4) | the micro-op cache holds 44% and 50% of those loops, which need more lines than it has. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
 | redirect latency on a micro-op cache hit reaches 7 to 9 cycles in some random runs (target 5) | not analysed; every redirect of the delivery and calltree runs takes 5 |
-| synthesis misses 400 MHz at the slow corner after two attempts (best -340.3 ps) | the remaining path runs from `satp_i`, which carries a 40% input delay, through the ASID match of the ITLB into the I-cache; registering satp's ASID and mode in nfe_itlb would remove it. The ITLB answer has been registered since, but the merged design (with the micro-op cache and the tagged tables) has not completed synthesis, so its timing is not known. A `make synth` of the release before this one reached `nfe_icache_tags` after 87 minutes, with 17 modules mapped by ABC, and was stopped after ABC had run on that module for another 85 minutes. The list of modules mapped without ABC choices does not name it. `make synth` maps nfe_icache and nfe_uopq without ABC's choice computation, which did not finish on them, and the design has about a million cells, mostly flop arrays behind wide multiplexers |
+| the whole design misses 400 MHz at the slow corner by 4,435.7 ps before placement, with 2,626,954 cells (`make synth`) | the timing of the merged design has not been worked on. The 20 worst endpoints all lie on paths from the tag registers of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into that stage, and most cells are flop arrays behind wide multiplexers (micro-op cache tags, FTQ, micro-op queue, I-cache tags). The path from `satp_i` through the ITLB into the I-cache, the worst before the merge, is not among them. `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. It took 61 minutes (45 in Yosys) with other builds beside it |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | the whole CI run took 52.2 minutes (3,130 s), against an aim of 30 | measured by `.ci/run` on a clean clone of this release, before its last edits of documentation, with an empty HOME on the 8-core machine while a synthesis ran beside it, which ended with 226 passed, 0 failed (mutants: 48 killed, 2 proved equivalent, 2 waived survivors, 0 not run). The proofs, lint and elaboration ended by minute 3, the build by minute 7, the tests and sweeps by minute 22 and coverage by minute 28, and the mutant rows took the rest. The unit benches of `make test` run one after another, the sweeps build six harnesses at once with four jobs each, and each mutant row builds its own test with one job, so most of the time goes to builds |
 | `--random 20000 --seed 502 --resolve 60:120 --ready 90` fails its ITLB-miss event check in some sweep builds | the event was high for 2 cycles of a walk of 7 or 8, where the harness expects at least the walk's length less one. In the clean-clone CI run below it failed in the `UOC_SETS` 64, `FTQ_DEPTH` 16 and `TAGE_TABLES` 4 and 8 builds and passed in the other two; before the micro-op cache victim search was fixed it failed in the `UOC_SETS` 16 and `FTQ_DEPTH` 16 and 64 builds. Not analysed, listed as a failing run |
