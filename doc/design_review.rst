@@ -311,3 +311,65 @@ specified and before they were merged.
        redirect.
      - random programs with illegal instructions; no dedicated directed test
        (known issue)
+
+Review of the register-file macros and the smaller micro-op cache tag store
+---------------------------------------------------------------------------
+
+Moving the bimodal base, the tagged tables, the per-parcel line metadata of
+the micro-op cache and the training-only metadata of the FTQ into 1R1W
+register files, and the capacity rule of the micro-op cache, were reviewed
+once. Of these changes only the bimodal base and the tagged tables are built
+so far (``nfe_ram_1r1w``). The other findings name the run that must cover
+them once their part is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R19
+     - The build reads the instruction-start bits of its target set to decide
+       an append. With those bits in a register file whose read port serves
+       the lookup, a block entering a built window at parcel 8 cannot see
+       start 8, builds a new chain that replaces the old one, and the old
+       block misses on every pass.
+     - target missed
+     - The instruction-start bits stay in flops with the compare fields. Only
+       the bits that the coverage test alone reads move to register files.
+     - not built yet; a micro-op cache bench case and a top-level run in which
+       a block entering a built window mid-chain appends and both blocks hit
+       on the next pass
+   * - R20
+     - An append takes new ways, so a window built by two blocks holds its 8
+       micro-ops in three lines. A straight loop of 1,152 32-bit instructions
+       whose head sits at byte 4 of a window needs 432 lines of 384 and
+       cannot exceed about 89% hits.
+     - target missed
+     - An append fills the free slots of the chain's last line before it takes
+       a new way, rewriting that line whole.
+     - not built yet; hit-rate kernels of 1,152 micro-ops with an unaligned
+       loop head and with RVC-dense windows, with ``--expect-hit-rate 95``
+   * - R21
+     - A draft counted capacity in lines as the design stores code, which
+       would have excused code entered at random offsets from the 95% target.
+     - target dropped
+     - The rule was withdrawn. Half the capacity is 1,152 micro-ops for every
+       kernel, entry offsets included.
+     - ``uoc_half_b4_offsets`` and ``uoc_half_b8_offsets`` with
+       ``--expect-hit-rate 95``, both listed as known failures
+   * - R22
+     - After an exception at the first instruction of entry T, commit passes
+       T at once. Training, caught up, reads T+1 one cycle ahead while s0 is
+       writing T+1, gets the previous lap's metadata, and trains the arrays
+       from another block's old contents.
+     - wrong prediction state
+     - Training reads, in every cycle, the row of the entry that its pointer
+       will hold in the next cycle, so a waiting pointer reads again and no
+       entry is read before s1 has written it.
+     - not built yet (the training metadata is still in flops); an assertion
+       in the FTQ checker and a top-level run with exceptions at block starts
+       while the FTQ is nearly empty
