@@ -86,9 +86,17 @@ cycle limit, and `dv/run_tests.sh` also limits each harness run to 900 seconds
 of processor time (`CPU_LIMIT`). The only wall-clock limits are those of a
 proof (540 s in `make formal`) and of a mutant's test run (`MUTANT_TIMEOUT`,
 1,200 s, with the build timed apart, which also bounds an equivalence
-proof). In the clean-clone run named among the known issues the longest proof
-of `make formal` took 44 s, the longest harness run 61 s and the longest
-mutant row 607 s with its build.
+proof).
+
+`.ci/run` on a clean clone of this release with an empty HOME, on the 8-core
+machine with nothing else running, took 14.2 minutes (851 s) and ended with
+227 passed, 0 failed. The proofs, lint and elaboration took 1.3 minutes, and
+the parallel build ended at minute 5.4. Coverage ended at minute 10.6, the
+mutant table at 12.8 (55 killed, 3 proved equivalent, the 2 waived rows
+surviving, 0 not run), `make test` at 13.0 and the sweeps at 14.2. The
+longest proof of `make formal` took 44 s, the longest harness run 89 s, the
+longest unit bench 425 s (`tb-uoc`) and the longest mutant row 196 s (the
+miter of row 33).
 
 | command | what it does |
 | --- | --- |
@@ -139,7 +147,7 @@ high and no mispredict.
 | branch MPKI, switch dispatch and function-table calls | result only | 43.1, mostly indirect calls of which half are random | `--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70` |
 | micro-ops per cycle, calltree | result only | 0.98 | calltree |
 | lookups replayed by a BTB or indirect-table write | result only | 3 in 149 cycles with such a write (uoc_half), 35 in 794 (calltree), where 207 further lookups read a bimodal or tagged row in the cycle of its write | same lines |
-| line and branch coverage of the RTL | 90% | 98.0% of lines and 96.5% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
+| line and branch coverage of the RTL | 90% | 98.0% of lines and 96.7% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
 | synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -4,435.7 ps, 2,626,954 cells, 462,803 um2, 142 macros, 221,981 flop bits; before the bimodal base and the tagged tables moved into register files, -4,791.7 ps, 2,733,503 cells, 490,048 um2, 176 macros, 238,378 flop bits. Both worst paths run from a tag register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into the decision stage's way-clear register | `make synth` |
 | synthesis before the micro-op cache and the tagged tables were merged | no negative slack | worst setup slack -340.3 ps (from `satp_i` through the ITLB match into the I-cache PLRU state), 1,053,512 cells, 171,343 um2, 32 macros | `make synth` of an earlier release |
 
@@ -179,8 +187,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | redirect latency on a micro-op cache hit reaches 7 to 9 cycles in some random runs (target 5) | not analysed; every redirect of the delivery and calltree runs takes 5 |
 | the whole design misses 400 MHz at the slow corner by 4,435.7 ps before placement, with 2,626,954 cells (`make synth`) | the timing of the merged design has not been worked on. The 20 worst endpoints all lie on paths from the tag registers of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into that stage, and most cells are flop arrays behind wide multiplexers (micro-op cache tags, FTQ, micro-op queue, I-cache tags). The path from `satp_i` through the ITLB into the I-cache, the worst before the merge, is not among them. `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. It took 61 minutes (45 in Yosys) with other builds beside it |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
-| the whole CI run took 52.2 minutes (3,130 s), against an aim of 30 | measured by `.ci/run` on a clean clone of this release, before its last edits of documentation, with an empty HOME on the 8-core machine while a synthesis ran beside it, which ended with 226 passed, 0 failed (mutants: 48 killed, 2 proved equivalent, 2 waived survivors, 0 not run). The proofs, lint and elaboration ended by minute 3, the build by minute 7, the tests and sweeps by minute 22 and coverage by minute 28, and the mutant rows took the rest. The unit benches of `make test` run one after another, the sweeps build six harnesses at once with four jobs each, and each mutant row builds its own test with one job, so most of the time goes to builds |
-| `--random 20000 --seed 502 --resolve 60:120 --ready 90` fails its ITLB-miss event check in some sweep builds | the event was high for 2 cycles of a walk of 7 or 8, where the harness expects at least the walk's length less one. In the clean-clone CI run below it failed in the `UOC_SETS` 64, `FTQ_DEPTH` 16 and `TAGE_TABLES` 4 and 8 builds and passed in the other two; before the micro-op cache victim search was fixed it failed in the `UOC_SETS` 16 and `FTQ_DEPTH` 16 and 64 builds. Not analysed, listed as a failing run |
+| `--random 20000 --seed 502 --resolve 60:120 --ready 90` fails its ITLB-miss event check in some sweep builds | the event was high for 2 cycles of a walk of 7 or 8, where the harness expects at least the walk's length less one. In the clean-clone CI run of this release it failed in the `UOC_SETS` 16 and `FTQ_DEPTH` 16 and 64 builds and passed in the other three; the release before failed it in the `UOC_SETS` 64, `FTQ_DEPTH` 16 and `TAGE_TABLES` 4 and 8 builds. Not analysed, listed as a failing run |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
 
