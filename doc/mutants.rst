@@ -733,8 +733,8 @@ The seed builds of that run took 153 seconds (harness), 97 (``tb-uoc`` at 16
 sets), 53 (``fetch-smoke`` and ``tb-decode``), 42 (``bpu-tb``) and 24
 (``tb-succ``). The run of every row above and row 4, with these seeds, took
 1,398 processor seconds and 6 minutes 1 second of wall clock at four jobs, at
-a load average of 3 to 11. Rows 10 and 48 show the two cases of a harness row: row 10 changes two
-generated files and row 48 the class header. Rows 4 and 52 are the only rows
+a load average of 3 to 11. Rows 10 and 48 show the two cases of a harness
+row: row 10 changes two generated files and row 48 the class header. Rows 4 and 52 are the only rows
 of their tests in that run and build without a seed, as before. Row 4 kept
 its test.
 
@@ -748,4 +748,11 @@ earlier script needed about 6,700, counting each row at the cost measured for
 its kind. At eight jobs the longest chain is the harness
 seed followed by row 48, about 270 seconds, and the miter of row 33 takes
 about 150, so the step is expected to take 4 to 5 minutes of an otherwise idle
-8-core machine. The whole table has not been run with this script.
+8-core machine.
+
+The whole table, rows 58 to 65 included, then ran in the clean-clone
+``.ci/run`` given in the README, beside the unit and top-level tests, the
+sweeps and coverage: 55 killed, 3 proved equivalent (rows 33, 49 and 61), the
+2 waived rows surviving and 0 not run. The step took 7 minutes 21 seconds of
+wall clock after the parallel build. Its longest rows were the miter of row
+33 (196 seconds), the harness seed build (187) and row 48 (158).
