@@ -215,11 +215,17 @@ mutate_and_test() {
   rm -rf "$dir/obj" "$dir/build" "$dir"/obj_* "$dir"/build_*
 }
 
-# every mutant starts from one snapshot, so edits made during the run do not reach it
+# every mutant starts from one snapshot, so edits made during the run do not reach it.
+# The snapshot is taken from a list of files, since the steps that CI runs beside this
+# one add files to the folders that a walk of the tree would read.
 rm -rf "$source"
 mkdir -p "$source"
-tar -C "$repo" --exclude=./build --exclude='./build_*' --exclude=./obj --exclude='./obj_*' --exclude=./.git \
-  --exclude=./.venv -cf - . | tar -C "$source" -xf -
+if git -C "$repo" rev-parse --is-inside-work-tree >/dev/null 2>&1; then
+  git -C "$repo" ls-files -z
+else
+  find . \( -path ./build -o -path './build_*' -o -path ./obj -o -path './obj_*' -o -path ./.venv \) -prune \
+    -o -type f -print0
+fi | tar -C "$repo" --null -T - -cf - | tar -C "$source" -xf -
 
 ids=("$@")
 [ ${#ids[@]} -gt 0 ] || mapfile -t ids < <(awk -F'\t' '$1 ~ /^[0-9]+$/ { print $1 }' "$table")
