@@ -219,9 +219,11 @@ Running
 ``make mutants`` runs every row, and ``make mutants MUTANT_IDS="3 8"`` runs a
 subset. ``MUTANT_TEST`` replaces the tests of the table for every row of a
 run, which is how a survivor is tried against a stronger test. Both call
-``dv/mutants/run.sh``. The script first copies the repository, without
-``build``, ``obj``, ``.venv`` and ``.git``, to ``build/mutants/source``, so
-that edits made during the run reach no mutant. Each mutant then gets its own
+``dv/mutants/run.sh``. The script first copies the files that git tracks
+(outside a checkout, every file but ``build``, ``obj`` and ``.venv``) to
+``build/mutants/source``, so that edits made during the run reach no mutant.
+It copies a list of files rather than walking the tree, because the CI steps
+beside it add files to the tree while it copies. Each mutant then gets its own
 copy of that snapshot. The script checks that the line still contains the old
 text exactly, replaces it with the new text, builds each test and runs it. A
 row recorded as ``equivalent`` runs its miter instead, through
