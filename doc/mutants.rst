@@ -755,6 +755,6 @@ about 150, so the step is expected to take 4 to 5 minutes of an otherwise idle
 The whole table, rows 58 to 65 included, then ran in the clean-clone
 ``.ci/run`` given in the README, beside the unit and top-level tests, the
 sweeps and coverage: 55 killed, 3 proved equivalent (rows 33, 49 and 61), the
-2 waived rows surviving and 0 not run. The step took 6 minutes 48 seconds of
-wall clock after the parallel build. Its longest rows were the miter of row
-33 (196 seconds), the harness seed build (187) and row 48 (158).
+2 waived rows surviving and 0 not run. The step took 7 minutes 25 seconds of
+wall clock after the parallel build. Its longest rows were the harness seed
+build (214 seconds), the miter of row 33 (204) and row 48 (163).

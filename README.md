@@ -89,13 +89,13 @@ proof (540 s in `make formal`) and of a mutant's test run (`MUTANT_TIMEOUT`,
 proof).
 
 `.ci/run` on a clean clone of this release with an empty HOME, on the 8-core
-machine with nothing else running, took 14.2 minutes (851 s) and ended with
-227 passed, 0 failed. The proofs, lint and elaboration took 1.3 minutes, and
-the parallel build ended at minute 5.4. Coverage ended at minute 10.6, the
-mutant table at 12.8 (55 killed, 3 proved equivalent, the 2 waived rows
-surviving, 0 not run), `make test` at 13.0 and the sweeps at 14.2. The
-longest proof of `make formal` took 44 s, the longest harness run 89 s, the
-longest unit bench 425 s (`tb-uoc`) and the longest mutant row 196 s (the
+machine with nothing else running, took 14.8 minutes (887 s) and ended with
+227 passed, 0 failed. The proofs, lint and elaboration took 1.1 minutes, and
+the parallel build ended at minute 5.4. Coverage ended at minute 11.0, the
+mutant table at 13.4 (55 killed, 3 proved equivalent, the 2 waived rows
+surviving, 0 not run), `make test` at 13.6 and the sweeps at 14.8. The
+longest proof of `make formal` took 45 s, the longest harness run 125 s, the
+longest unit bench 459 s (`tb-uoc`) and the longest mutant row 204 s (the
 miter of row 33).
 
 | command | what it does |
