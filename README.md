@@ -220,5 +220,5 @@ runs, none of which fails a test:
 | the proof of mutant row 33 sets undriven bits of its netlist to 0 in both copies, and that the design never reads them at the default size rests on reading | with a free value in each copy the induction did not finish; see `doc/mutants.rst` |
 | the proof of mutant row 49 covers the BTB outputs in the cycles after a lookup, and that `nfe_bpu` uses them in no other cycle rests on reading | a miter of two whole copies of `nfe_bpu` would hold two copies of every prediction array |
 | the proof of mutant row 61 covers the outputs of `nfe_tage` after a lookup since the last reset, at six tagged tables only, and that `nfe_bpu` uses them only while s1 is valid rests on reading | as for row 49 |
-| `nfe_ram_1r1w` keeps its read data between reads only because the fakeregfile macros are taken to hold `rdata_out` while `ren_in` is low, which their Liberty view does not state | the macro models in `syn/models` assume it and no test of the real macros has checked it; the bimodal base and the tagged tables read the held data in s1 only in the cycle after a read |
+| `nfe_ram_1r1w` keeps its read data between reads only because the fakeregfile macros are taken to hold `rdata_out` while `ren_in` is low, which their Liberty view does not state | the macro models in `syn/models` assume it and no test of the real macros has checked it |
 | the 32- and 64-deep macro builds of `nfe_ram_1r1w` are not run by any bench, and no test checks the elaboration error of an unsupported depth | only the 128-deep macro (single and stacked) is checked by `make tb-prim` |
