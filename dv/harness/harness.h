@@ -121,6 +121,7 @@ struct Options {
   double expect_delivery = 0;
   double expect_hit_rate = 0;
   unsigned expect_hit_latency = 0;
+  unsigned expect_block_start_traps = 0;
   unsigned uoc_parity_flips = 0;
   double upc_target = 0;
   bool quiet = false;

@@ -25,6 +25,7 @@ std::string pred_model_error() __attribute__((weak));
 void pred_model_stats(FILE *out) __attribute__((weak));
 PredictionBubbles pred_model_bubbles() __attribute__((weak));
 void pred_model_mispredicts(FILE *out, uint64_t committed) __attribute__((weak));
+BlockStartTraps pred_model_block_start_traps() __attribute__((weak));
 
 namespace {
 
@@ -37,7 +38,8 @@ void usage() {
                "                   [--max-cycles C] [--interrupts N] [--debug-halts N] [--axi-errors N]\n"
                "                   [--reset-at C1,C2,...] [--parity-flips N] [--upc-target X] [--quiet]\n"
                "                   [--fill-at-redirect] [--uoc-parity-flips N] [--expect-delivery UOPS]\n"
-               "                   [--expect-hit-rate PERCENT] [--expect-hit-latency CYCLES]\n");
+               "                   [--expect-hit-rate PERCENT] [--expect-hit-latency CYCLES]\n"
+               "                   [--expect-block-start-traps N]\n");
 }
 
 bool parse_options(int argc, char **argv, Options &options) {
@@ -83,6 +85,8 @@ bool parse_options(int argc, char **argv, Options &options) {
       options.expect_hit_rate = std::strtod(value.c_str(), nullptr);
     else if (name == "--expect-hit-latency" && numeric)
       options.expect_hit_latency = unsigned(number);
+    else if (name == "--expect-block-start-traps" && numeric)
+      options.expect_block_start_traps = unsigned(number);
     else if (name == "--upc-target")
       options.upc_target = std::strtod(value.c_str(), nullptr);
     else if (name == "--resolve") {
@@ -422,6 +426,25 @@ int main(int argc, char **argv) {
   std::printf("redirects                %llu (exceptions %llu, interrupts %llu, debug halts %llu)\n",
               (unsigned long long)stats.redirects, (unsigned long long)stats.exceptions,
               (unsigned long long)stats.interrupts, (unsigned long long)stats.debug_halts);
+  if (pred_model_block_start_traps) {
+    BlockStartTraps traps = pred_model_block_start_traps();
+    uint64_t reached = traps.reached[0] + traps.reached[1];
+    std::printf("block-start traps        %llu (%llu exceptions, %llu interrupts)\n", (unsigned long long)reached,
+                (unsigned long long)traps.reached[0], (unsigned long long)traps.reached[1]);
+    std::printf("  exception and interrupt redirects at offset 0: %llu and %llu, of which %llu and %llu found training "
+                "caught up\n",
+                (unsigned long long)traps.redirects[0], (unsigned long long)traps.redirects[1],
+                (unsigned long long)traps.caught_up[0], (unsigned long long)traps.caught_up[1]);
+    std::printf("  counted when training had caught up and the next entry was written in the following cycle and "
+                "later trained\n");
+    if (options.expect_block_start_traps && failure.empty() && reached < options.expect_block_start_traps)
+      failure = "block-start traps " + std::to_string(reached) + ", expected at least " +
+                std::to_string(options.expect_block_start_traps);
+  } else {
+    std::printf("block-start traps        n/a\n");
+    if (options.expect_block_start_traps && failure.empty())
+      failure = "block-start traps cannot be measured in this build";
+  }
   std::printf("AXI reads %llu, error lines %llu, L2 TLB walks %llu, fault micro-ops %llu\n",
               (unsigned long long)axi.reads(), (unsigned long long)axi.error_lines(),
               (unsigned long long)tlb.walks(), (unsigned long long)stats.fault_uops);

@@ -134,6 +134,15 @@ struct Model {
   CycleState now;
   PredictionBubbles bubbles;
 
+  // block-start trap measure
+  BlockStartTraps traps;
+  bool trap_open = false;
+  bool trap_caught_up = false;
+  uint64_t trap_cycle = 0;
+  unsigned trap_idx = 0;
+  unsigned trap_kind = 0;
+  std::vector<int> trap_watch = std::vector<int>(64, -1);
+
   // result
   bool ok = true;
   std::string error;
@@ -524,6 +533,8 @@ void reset_control(Model &m) {
   for (TakenRecord &r : m.taken) r = TakenRecord();
   m.interval_open = false;
   m.now = CycleState();
+  m.trap_open = false;
+  std::fill(m.trap_watch.begin(), m.trap_watch.end(), -1);
 }
 
 }  // namespace
@@ -976,8 +987,17 @@ void redirect(uint64_t cycle, const Redirect &given) {
 
   // exceptions and interrupts release the named entry, everything older has committed; the entry
   // that a debug halt names stays until the redirect that ends the halt names it again
-  if (r.cause == kException || r.cause == kInterrupt)
+  if (r.cause == kException || r.cause == kInterrupt) {
+    m.trap_open = r.offset == 0 && !released;
+    if (m.trap_open) {
+      m.trap_kind = r.cause == kException ? 0 : 1;
+      m.traps.redirects[m.trap_kind]++;
+      m.trap_cycle = cycle;
+      m.trap_idx = r.idx;
+      m.trap_caught_up = false;
+    }
     while (m.inflight) release_one(m, cycle);
+  }
 }
 
 void s1(uint64_t cycle, unsigned idx, const Prediction &seen, const Meta &seen_meta) {
@@ -1094,6 +1114,9 @@ void s0(uint64_t cycle, unsigned idx, uint64_t start, unsigned snap_ptr, uint64_
     fail(cycle, idx, start, "s0 write", "room in the FTQ", "write into a full FTQ");
     return;
   }
+  m.trap_watch[idx] = -1;
+  if (m.trap_open && m.trap_caught_up && cycle == m.trap_cycle + 1 && idx == (m.trap_idx + 1) % m.depth)
+    m.trap_watch[idx] = int(m.trap_kind);
   m.seen_start[idx] = start & kVaMask;
   m.seen_ptr[idx] = snap_ptr;
   m.seen_top[idx] = snap_top;
@@ -1123,6 +1146,8 @@ void train(uint64_t cycle, unsigned idx, uint64_t start) {
   m.released.pop_front();
   if (!check(cycle, idx, b.start, "tr_idx", b.idx, idx)) return;
   check(cycle, idx, b.start, "tr_entry.start", b.start, start & kVaMask);
+  if (m.trap_watch[idx] >= 0) m.traps.reached[m.trap_watch[idx]]++;
+  m.trap_watch[idx] = -1;
 
   PendingWrite w;
   w.land = cycle + 2;
@@ -1245,6 +1270,15 @@ void cycle_end(uint64_t cycle) {
   Model &m = model();
 
   classify_cycle(m, cycle);
+
+  // block-start trap: training has caught up when the named entry is all that is left to train
+  if (m.trap_open && cycle == m.trap_cycle) {
+    m.trap_caught_up = m.released.size() == 1 && m.released.front().idx == m.trap_idx;
+    if (m.trap_caught_up) m.traps.caught_up[m.trap_kind]++;
+  } else if (m.trap_open && cycle > m.trap_cycle) {
+    m.trap_open = false;
+  }
+
   for (auto &w : m.writes) {
     if (w.land != cycle) continue;
     m.context = w.context;
@@ -1309,6 +1343,8 @@ bool pred_model_ok() { return pred_model::model().ok; }
 std::string pred_model_error() { return pred_model::model().error; }
 
 PredictionBubbles pred_model_bubbles() { return pred_model::model().bubbles; }
+
+BlockStartTraps pred_model_block_start_traps() { return pred_model::model().traps; }
 
 void pred_model_stats(FILE *out) {
   const pred_model::Stats &s = pred_model::model().stats;

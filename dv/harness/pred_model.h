@@ -47,6 +47,17 @@ struct PredictionBubbles {
 PredictionBubbles pred_model_bubbles();
 void pred_model_mispredicts(FILE *out, uint64_t committed);
 
+// exception and interrupt redirects at offset 0 of their entry, element 0 for exceptions and 1 for
+// interrupts. Caught up means that the named entry was the only released entry left untrained at the
+// end of the redirect cycle, and reached that the next entry was then written in the following cycle
+// and went on to its own training step.
+struct BlockStartTraps {
+  uint64_t redirects[2] = {};
+  uint64_t caught_up[2] = {};
+  uint64_t reached[2] = {};
+};
+BlockStartTraps pred_model_block_start_traps();
+
 namespace pred_model {
 
 constexpr unsigned kBtbSets = 1024;

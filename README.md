@@ -174,6 +174,19 @@ the cycles without an s0 write between a taken block's s0 write and the s0
 write of its target, excluding cycles of a full FTQ, an applied redirect or a
 replayed lookup, which are reported apart.
 
+Block-start traps are also counted from the observation points. Such a trap is
+an exception or interrupt redirect that names offset 0 of an FTQ entry T when
+training has caught up with commit, which means that T is the only released
+entry still waiting for its training step at the end of the redirect cycle.
+It is counted only when s0 writes entry T + 1 in the next cycle and that block
+later takes its own training step. The training pointer then reaches T + 1
+in the cycle in which the entry is written, so a design that reads training
+metadata ahead would read the entry's previous contents there, and the
+prediction model would see the wrong training writes. The option
+`--expect-block-start-traps N` fails a run with fewer than N such traps, and
+also fails it in a build without the prediction model, where they cannot be
+counted.
+
 ## Known issues
 
 Each line is a missing feature, a missed target, a failing test or a known
