@@ -436,7 +436,8 @@ int main(int argc, char **argv) {
                 (unsigned long long)traps.redirects[0], (unsigned long long)traps.redirects[1],
                 (unsigned long long)traps.caught_up[0], (unsigned long long)traps.caught_up[1]);
     std::printf("  counted when training had caught up and the next entry was written in the following cycle and "
-                "later trained\n");
+                "later trained, %llu of them with an array write in that training step\n",
+                (unsigned long long)(traps.writing[0] + traps.writing[1]));
     if (options.expect_block_start_traps && failure.empty() && reached < options.expect_block_start_traps)
       failure = "block-start traps " + std::to_string(reached) + ", expected at least " +
                 std::to_string(options.expect_block_start_traps);

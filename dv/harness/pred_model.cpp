@@ -1146,14 +1146,18 @@ void train(uint64_t cycle, unsigned idx, uint64_t start) {
   m.released.pop_front();
   if (!check(cycle, idx, b.start, "tr_idx", b.idx, idx)) return;
   check(cycle, idx, b.start, "tr_entry.start", b.start, start & kVaMask);
-  if (m.trap_watch[idx] >= 0) m.traps.reached[m.trap_watch[idx]]++;
-  m.trap_watch[idx] = -1;
 
   PendingWrite w;
   w.land = cycle + 2;
   w.idx = idx;
   w.start = b.start;
   w.t = train_block(b, m.tables);
+  if (m.trap_watch[idx] >= 0) {
+    unsigned kind = unsigned(m.trap_watch[idx]);
+    m.traps.reached[kind]++;
+    if (w.t.btb_we || w.t.bim.we || !w.t.tage.empty() || w.t.ind.we) m.traps.writing[kind]++;
+  }
+  m.trap_watch[idx] = -1;
   w.context = describe(b.pred, b.meta);
   if (b.has_redirect)
     w.context += " | redirect cause " + std::to_string(b.redirect.cause) + " offset " + std::to_string(b.redirect.offset) +

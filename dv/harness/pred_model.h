@@ -50,11 +50,12 @@ void pred_model_mispredicts(FILE *out, uint64_t committed);
 // exception and interrupt redirects at offset 0 of their entry, element 0 for exceptions and 1 for
 // interrupts. Caught up means that the named entry was the only released entry left untrained at the
 // end of the redirect cycle, and reached that the next entry was then written in the following cycle
-// and went on to its own training step.
+// and went on to its own training step, and writing that this step wrote an array.
 struct BlockStartTraps {
   uint64_t redirects[2] = {};
   uint64_t caught_up[2] = {};
   uint64_t reached[2] = {};
+  uint64_t writing[2] = {};
 };
 BlockStartTraps pred_model_block_start_traps();
 

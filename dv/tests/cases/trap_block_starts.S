@@ -5,11 +5,11 @@
 #define UNMAPPED_VA 0x40400000
 #define NONCANONICAL_VA 0x0000004000000000
 
-# every trap is taken at offset 0 of its block, mostly straight after the mret of
-# the previous trap, so that training has caught up with commit when the back end
-# is fast; the handler's first block holds an unpredictable branch and the cause
-# dispatch, so that the block after the trapping one trains the bimodal base,
-# the tagged tables and the indirect table
+# Every trap is taken at offset 0 of its block, mostly straight after the mret
+# of the previous trap, so that training has caught up with commit when the back
+# end is fast. The handler's first block holds an unpredictable branch and the
+# cause dispatch, and the block after each trapping one trains the bimodal base,
+# the tagged tables and the indirect table.
   .section .text.init
   .globl _start
 _start:

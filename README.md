@@ -147,6 +147,7 @@ high and no mispredict.
 | branch MPKI, switch dispatch and function-table calls | result only | 43.1, mostly indirect calls of which half are random | `--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70` |
 | micro-ops per cycle, calltree | result only | 0.98 | calltree |
 | lookups replayed by a BTB or indirect-table write | result only | 3 in 149 cycles with such a write (uoc_half), 35 in 794 (calltree), where 207 further lookups read a bimodal or tagged row in the cycle of its write | same lines |
+| block-start traps, exception and interrupt redirects at offset 0 with training caught up | result only | 443, 463 and 448 of 480 traps (`trap_block_starts`), of which the next entry's training step wrote an array in 258, 258 and 265, and 63 of 98 redirects at offset 0 (`exception_interrupt_block_start`) | `--elf obj/cases/trap_block_starts.elf --seed 1 --ready 100 --resolve 2:12 --expect-block-start-traps 350` and the two lines after it, `--elf obj/cases/exception_interrupt_block_start.elf --seed 9 --ready 100 --resolve 2:12 --interrupts 40 --debug-halts 10 --expect-block-start-traps 40` |
 | line and branch coverage of the RTL | 90% | 98.0% of lines and 96.7% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
 | synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -4,435.7 ps, 2,626,954 cells, 462,803 um2, 142 macros, 221,981 flop bits; before the bimodal base and the tagged tables moved into register files, -4,791.7 ps, 2,733,503 cells, 490,048 um2, 176 macros, 238,378 flop bits. Both worst paths run from a tag register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into the decision stage's way-clear register | `make synth` |
 | synthesis before the micro-op cache and the tagged tables were merged | no negative slack | worst setup slack -340.3 ps (from `satp_i` through the ITLB match into the I-cache PLRU state), 1,053,512 cells, 171,343 um2, 32 macros | `make synth` of an earlier release |
