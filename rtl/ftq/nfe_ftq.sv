@@ -3,7 +3,8 @@ module nfe_ftq
 #(
     // the build size overrides the package default of the same name
     // verilator lint_off VARHIDDEN
-    parameter int unsigned FTQ_DEPTH = nfe_pkg::FTQ_DEPTH
+    parameter int unsigned FTQ_DEPTH   = nfe_pkg::FTQ_DEPTH,
+    parameter int unsigned TAGE_TABLES = nfe_pkg::TAGE_TABLES
     // verilator lint_on VARHIDDEN
 ) (
     input logic clk_i,
@@ -18,6 +19,82 @@ module nfe_ftq
 );
 
   localparam ftq_idx_t LAST_IDX = ftq_idx_t'(FTQ_DEPTH - 1);
+  // the register file takes only the depths that map onto a macro
+  localparam int unsigned META_ROWS = (FTQ_DEPTH <= 32) ? 32 : 64;
+  localparam int unsigned META_ADDR_W = $clog2(META_ROWS);
+
+  // stored forms of the metadata and snapshot, without the tables that are not built
+  typedef struct packed {
+    logic [1:0] hit_way;
+    logic [BTB_WAYS-1:0] set_valid;
+    btb_entry_t entry;
+    logic [BTB_SLOTS-1:0][1:0] bim_ctr;
+    tage_meta_t [TAGE_TABLES-1:0] tage;
+    ind_meta_t ind;
+  } meta_row_t;
+
+  typedef struct packed {
+    logic [GHIST_PTR_W-1:0] ptr;
+    tage_fold_t [TAGE_TABLES-1:0] fold;
+    logic [IND_FOLD_W-1:0] ind_fold;
+    logic [TAGE_TABLES-1:0][HIST_DROP-1:0] drop;
+    logic [HIST_DROP-1:0] ind_drop;
+    logic [RAS_PTR_W-1:0] ras_ptr;
+    vaddr_t ras_top;
+  } snap_row_t;
+
+  function automatic meta_row_t meta_pack(meta_t meta);
+    meta_row_t row;
+    row.hit_way = meta.hit_way;
+    row.set_valid = meta.set_valid;
+    row.entry = meta.entry;
+    row.bim_ctr = meta.bim_ctr;
+    for (int t = 0; t < int'(TAGE_TABLES); t++) row.tage[t] = meta.tage[t];
+    row.ind = meta.ind;
+    return row;
+  endfunction
+
+  function automatic meta_t meta_unpack(meta_row_t row);
+    meta_t meta;
+    meta = '0;
+    meta.hit_way = row.hit_way;
+    meta.set_valid = row.set_valid;
+    meta.entry = row.entry;
+    meta.bim_ctr = row.bim_ctr;
+    for (int t = 0; t < int'(TAGE_TABLES); t++) meta.tage[t] = row.tage[t];
+    meta.ind = row.ind;
+    return meta;
+  endfunction
+
+  // the indirect table's drop bits sit past the last tagged table in hist_t
+  function automatic snap_row_t snap_pack(snap_t snap);
+    snap_row_t row;
+    row.ptr = snap.hist.ptr;
+    for (int t = 0; t < int'(TAGE_TABLES); t++) begin
+      row.fold[t] = snap.hist.fold[t];
+      row.drop[t] = snap.hist.drop[t];
+    end
+    row.ind_fold = snap.hist.ind_fold;
+    row.ind_drop = snap.hist.drop[TAGE_MAX_TABLES];
+    row.ras_ptr  = snap.ras_ptr;
+    row.ras_top  = snap.ras_top;
+    return row;
+  endfunction
+
+  function automatic snap_t snap_unpack(snap_row_t row);
+    snap_t snap;
+    snap = '0;
+    snap.hist.ptr = row.ptr;
+    for (int t = 0; t < int'(TAGE_TABLES); t++) begin
+      snap.hist.fold[t] = row.fold[t];
+      snap.hist.drop[t] = row.drop[t];
+    end
+    snap.hist.ind_fold = row.ind_fold;
+    snap.hist.drop[TAGE_MAX_TABLES] = row.ind_drop;
+    snap.ras_ptr = row.ras_ptr;
+    snap.ras_top = row.ras_top;
+    return snap;
+  endfunction
 
   // ring position with a lap bit for ordering compares
   typedef struct packed {
@@ -64,8 +141,7 @@ module nfe_ftq
 
   vaddr_t [FTQ_DEPTH-1:0] start_q;
   pred_t [FTQ_DEPTH-1:0] pred_q;
-  meta_t [FTQ_DEPTH-1:0] meta_q;
-  snap_t [FTQ_DEPTH-1:0] snap_q;
+  snap_row_t [FTQ_DEPTH-1:0] snap_q;
   resolved_t [FTQ_DEPTH-1:0] res_q;
 
   logic full;
@@ -88,6 +164,9 @@ module nfe_ftq
   logic cm_youngest_last;
   ptr_t cm_ptr;
   ptr_t commit_after_cm;
+
+  logic [META_ADDR_W-1:0] meta_raddr;
+  meta_row_t meta_rdata;
 
   // occupancy
   assign full = (bpu_q.idx == train_q.idx) && (bpu_q.lap != train_q.lap);
@@ -129,11 +208,7 @@ module nfe_ftq
     for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
       if (!full && bpu_q.idx == ftq_idx_t'(entry)) begin
         start_q[entry] <= bpu.s0_start;
-        snap_q[entry]  <= bpu.s0_snap;
-      end
-
-      if (bpu.s1_wr && bpu.s1_idx == ftq_idx_t'(entry)) begin
-        meta_q[entry] <= bpu.s1_meta;
+        snap_q[entry]  <= snap_pack(bpu.s0_snap);
       end
 
       if (!full && bpu_q.idx == ftq_idx_t'(entry)) begin
@@ -184,15 +259,15 @@ module nfe_ftq
 
   assign bpu.repair_start = start_q[redirect.ftq_idx];
   assign bpu.repair_pred = pred_q[redirect.ftq_idx];
-  assign bpu.repair_snap = snap_q[redirect.ftq_idx];
+  assign bpu.repair_snap = snap_unpack(snap_q[redirect.ftq_idx]);
 
   // training port
   assign ctrl.tr_valid = (train_q != commit_q);
   assign ctrl.tr_idx = train_q.idx;
   assign ctrl.tr_entry.start = start_q[train_q.idx];
   assign ctrl.tr_entry.pred = pred_q[train_q.idx];
-  assign ctrl.tr_entry.meta = meta_q[train_q.idx];
-  assign ctrl.tr_entry.snap = snap_q[train_q.idx];
+  assign ctrl.tr_entry.meta = meta_unpack(meta_rdata);
+  assign ctrl.tr_entry.snap = snap_unpack(snap_q[train_q.idx]);
   assign ctrl.tr_entry.res = res_q[train_q.idx];
 
   assign train_adv = ctrl.tr_take && ctrl.tr_valid;
@@ -239,6 +314,26 @@ module nfe_ftq
       if (trap && ptr_after(restart_ptr, commit_after_cm)) commit_d = restart_ptr;
     end
   end
+
+  // training metadata
+  // the row of train_d is read in every cycle, so the data belongs to train_q and a
+  // waiting pointer reads its entry again. An entry's s1 write must precede that read
+  // by a cycle, because a read in the cycle of the write returns the old row.
+  assign meta_raddr = META_ADDR_W'(train_d.idx);
+
+  nfe_ram_1r1w #(
+      .DEPTH(META_ROWS),
+      .WIDTH($bits(meta_row_t))
+  ) u_meta (
+      .clk_i(clk_i),
+      .re_i(1'b1),
+      .raddr_i(meta_raddr),
+      .rdata_o(meta_rdata),
+      .we_i(bpu.s1_wr),
+      .waddr_i(META_ADDR_W'(bpu.s1_idx)),
+      .wdata_i(meta_pack(bpu.s1_meta)),
+      .wmask_i('1)
+  );
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin

@@ -222,7 +222,8 @@ module nfe_top
   );
 
   nfe_ftq #(
-      .FTQ_DEPTH(FTQ_DEPTH)
+      .FTQ_DEPTH  (FTQ_DEPTH),
+      .TAGE_TABLES(TAGE_TABLES)
   ) u_ftq (
       .clk_i(clk_i),
       .rst_i(rst_i),
