@@ -22,7 +22,11 @@ module nfe_ftq_chk
     input ftq_idx_t [COMMIT_W-1:0] cm_idx,
     input logic [COMMIT_W-1:0] cm_last,
     input logic tr_valid,
-    input logic tr_take
+    input logic tr_take,
+    input logic s1_wr,
+    input ftq_idx_t s1_idx,
+    input logic meta_re,
+    input ftq_idx_t meta_raddr
 );
 
   localparam ftq_idx_t LAST_IDX = ftq_idx_t'(FTQ_DEPTH - 1);
@@ -111,6 +115,31 @@ module nfe_ftq_chk
   assign redirect_after_commits = &commit_before_redirect;
 
   assign quiet = cm_valid == '0 && !redirect_valid && (tr_take || !tr_valid);
+
+  // entries that s1 wrote since s0 took them, and the last metadata read
+  logic [FTQ_DEPTH-1:0] s1_done_q;
+  logic meta_read_q;
+  ftq_idx_t meta_read_idx_q;
+  logic meta_read_done_q;
+  logic meta_read_ok;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      s1_done_q <= '0;
+      meta_read_q <= 1'b0;
+      meta_read_idx_q <= '0;
+      meta_read_done_q <= 1'b0;
+    end else begin
+      if (s0_accept) s1_done_q[bpu_ptr[FTQ_IDX_W-1:0]] <= 1'b0;
+      if (s1_wr) s1_done_q[s1_idx] <= 1'b1;
+      meta_read_q <= meta_re;
+      meta_read_idx_q <= meta_raddr;
+      meta_read_done_q <= s1_done_q[meta_raddr];
+    end
+  end
+
+  // the row presented was read in the previous cycle, after the s1 write of its entry
+  assign meta_read_ok = meta_read_q && meta_read_idx_q == train_ptr[FTQ_IDX_W-1:0] && meta_read_done_q;
 
 `ifdef FORMAL
   // the solver starts from an arbitrary state, so the first cycle is held in reset
@@ -221,6 +250,10 @@ module nfe_ftq_chk
   a_training_catches_up :
   assert property (@(posedge clk_i) disable iff (rst_i) quiet [* QUIET_BOUND] |-> !tr_valid);
 
+  // training metadata
+  a_train_meta_fresh :
+  assert property (@(posedge clk_i) disable iff (rst_i) tr_valid |-> meta_read_ok);
+
   c_full :
   cover property (@(posedge clk_i) disable iff (rst_i) full);
   c_wrap :
@@ -249,5 +282,9 @@ bind nfe_ftq nfe_ftq_chk #(
     .cm_idx(ctrl.cm_idx),
     .cm_last(ctrl.cm_last),
     .tr_valid(ctrl.tr_valid),
-    .tr_take(ctrl.tr_take)
+    .tr_take(ctrl.tr_take),
+    .s1_wr(bpu.s1_wr),
+    .s1_idx(bpu.s1_idx),
+    .meta_re(u_meta.re_i),
+    .meta_raddr(ftq_idx_t'(u_meta.raddr_i))
 );

@@ -1,7 +1,8 @@
 module tb_ftq
   import nfe_pkg::*;
 #(
-    parameter int unsigned DEPTH = 48
+    parameter int unsigned DEPTH = 48,
+    parameter int unsigned TAGE_TABLES = nfe_pkg::TAGE_TABLES
 );
 
   localparam int unsigned MAX_DEPTH = 64;
@@ -18,7 +19,8 @@ module tb_ftq
   nfe_ftq_ctrl_if ctrl_if ();
 
   nfe_ftq #(
-      .FTQ_DEPTH(DEPTH)
+      .FTQ_DEPTH(DEPTH),
+      .TAGE_TABLES(TAGE_TABLES)
   ) dut (
       .clk_i(clk),
       .rst_i(rst),
@@ -69,16 +71,26 @@ module tb_ftq
     return pred_t'(bits);
   endfunction
 
+  // tables that are not built read as zeros from the FTQ, so the stimulus leaves them zero
   function automatic meta_t rnd_meta();
     logic [$bits(meta_t)-1:0] bits;
-    bits = {rnd(), rnd(), rnd(), rnd()};
-    return meta_t'(bits);
+    meta_t meta;
+    for (int word = 0; word < $bits(meta_t); word += 64) bits = {bits, rnd()};
+    meta = meta_t'(bits);
+    for (int t = int'(TAGE_TABLES); t < int'(TAGE_MAX_TABLES); t++) meta.tage[t] = '0;
+    return meta;
   endfunction
 
   function automatic snap_t rnd_snap();
     logic [$bits(snap_t)-1:0] bits;
-    bits = {rnd()};
-    return snap_t'(bits);
+    snap_t snap;
+    for (int word = 0; word < $bits(snap_t); word += 64) bits = {bits, rnd()};
+    snap = snap_t'(bits);
+    for (int t = int'(TAGE_TABLES); t < int'(TAGE_MAX_TABLES); t++) begin
+      snap.hist.fold[t] = '0;
+      snap.hist.drop[t] = '0;
+    end
+    return snap;
   endfunction
 
   // model pointers, as sequence numbers that never wrap
@@ -274,7 +286,8 @@ module tb_ftq
     end else begin
       if (draining || !chance(redirect_percent)) return;
       for (longint unsigned s = commit_ptr; s < fetch_ptr; s++) begin
-        if (!entry_empty[index_of(s)]) candidates.push_back(s);
+        // a named micro-op was delivered, so s1 wrote its entry in an earlier cycle
+        if (!entry_empty[index_of(s)] && entry_meta_valid[index_of(s)]) candidates.push_back(s);
       end
       cause = redirect_cause_e'(below(8));
       if (candidates.size() == 0) return;
@@ -321,6 +334,8 @@ module tb_ftq
     limit = fetch_ptr;
     if (do_redirect) limit = named_ptr + 1;
     if (halted) limit = commit_ptr;
+    // nothing commits before s1 has written its entry in an earlier cycle
+    while (limit > c && !entry_meta_valid[index_of(limit - 1)]) limit--;
 
     for (int slot = 0; slot < COMMIT_W; slot++) begin
       if (draining) begin
@@ -459,7 +474,8 @@ module tb_ftq
       if (seen.start !== entry_start[i]) fail("tr_entry.start", entry_start[i], seen.start);
       if (!pred_matches(i, seen.pred)) fail("tr_entry.pred", entry_pred[i], seen.pred);
       if (seen.snap !== entry_snap[i]) fail("tr_entry.snap", entry_snap[i], seen.snap);
-      if (entry_meta_valid[i] && seen.meta !== entry_meta[i]) fail("tr_entry.meta", entry_meta[i], seen.meta);
+      if (!entry_meta_valid[i]) fail("tr_entry before s1", 1, 0);
+      else if (seen.meta !== entry_meta[i]) fail("tr_entry.meta", entry_meta[i], seen.meta);
       if (entry_res[i].v) begin
         if (seen.res !== entry_res[i]) fail("tr_entry.res", entry_res[i], seen.res);
       end else if (seen.res.v !== 1'b0) begin
