@@ -231,11 +231,26 @@ path has not been timed in synthesis.
 Fetch target queue
 ------------------
 
-The FTQ holds ``FTQ_DEPTH`` entries in flops, because it is written by s0 and
-s1 and read by fetch, prefetch, repair and training in one cycle. Each entry
-holds the block start, the final prediction, the return-stack snapshot, the
-lookup metadata that training needs and the outcome of the last redirect that
-named it.
+The FTQ holds ``FTQ_DEPTH`` entries. Each entry holds the block start, the
+final prediction, the return-stack snapshot, the lookup metadata that training
+needs and the outcome of the last redirect that named it. The start,
+prediction, snapshot and outcome are flops, because s0, s1 and the redirect cut
+write them and fetch, prefetch and repair read them in the same cycle. The
+metadata is read by training alone and sits in an ``nfe_ram_1r1w`` register
+file of 32 rows for an ``FTQ_DEPTH`` up to 32 and of 64 rows otherwise, the
+depths that map onto a macro. The s1 write fills the row of ``s1_idx``.
+
+Training reads in every cycle the row of the entry that its pointer holds in
+the next cycle, so the data at the port always belongs to the entry it
+presents, and a pointer that waits reads its entry again. A read in the cycle
+of the s1 write returns the old row. An entry is released only after a
+micro-op of it was delivered, which is several cycles after its s1 write, so
+training never presents a row that was read before that write. The FTQ
+checker asserts this order.
+
+The stored metadata and snapshot hold the fields of the ``TAGE_TABLES`` built
+tables only, and the FTQ returns zeros for the other elements of ``meta_t``
+and ``hist_t``.
 
 ============ ====================================== =======================================
 pointer      advanced by                            rule
@@ -646,6 +661,7 @@ UOC data            6 ways x 2 banks       64 x 256, 5 per macro
 bimodal             2 slots                128 x 64 register file
 tagged TAGE tables  tables x 2 slots       128 x 64 register file
 indirect table      4 banks                128 x 64
+FTQ metadata        none                   64 x 64 register file, 32 x 46 for ``FTQ_DEPTH`` up to 32
 global history      none                   flops (512)
 =================== ====================== ==========================
 
@@ -658,6 +674,11 @@ index bits 1 to 0 select the entry in s1. A training write is masked to the
 one counter or entry that it changes. Six tables and the bimodal base take 14
 register files (10 with four tables, 18 with eight). The valid bits of the
 tagged tables and of the indirect table are separate flops that reset clears.
+
+An FTQ metadata row is 490 bits wide with six tables (394 with four, 586 with
+eight). At the default depth it takes 8 macros of 64 x 64 (7 with four tables,
+10 with eight), and at an ``FTQ_DEPTH`` up to 32 it takes 11 macros of 32 x 46
+(9 and 13).
 
 ===================================================== ===============================================
 path                                                  cycles after the registered redirect (cycle 0)

@@ -719,6 +719,10 @@ R          the last redirect that named the entry: offset o, includes, kind, tak
            branch target
 ========== ===============================================================================
 
+M is the metadata of the entry's s1 write. Every micro-op of a block is
+delivered after that write, so no entry is released before its metadata is
+written.
+
 The last executed parcel X of the block is P's end without a redirect, o plus
 the length of the named instruction minus one parcel when R includes it, and
 o - 1 when R excludes it. A slot of P executed when its end offset is at most

@@ -117,6 +117,18 @@ Its ASAP7 benches (``ram_asap7_d128_w56`` with one macro bank and
 ``ram_asap7_d1024_w2_macro`` with eight) are the only benches that build the
 macro branch.
 
+When the training metadata of the FTQ moved into a register file, a draw over
+the new and changed lines of ``nfe_ftq.sv`` added no row. It excluded every
+other file of the units and kept only those lines:
+
+.. code-block:: text
+
+   DRAW_MATCH='^rtl/ftq/nfe_ftq\.sv:.*(meta|snap|row\.|META_|TAGE_TABLES)' \
+     dv/mutants/draw.sh 8 EXCLUDED_FILE...
+
+None of them is eligible. They are declarations, field copies without an
+operator, the packing functions and the connections of the register file.
+
 Table
 -----
 

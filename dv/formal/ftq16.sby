@@ -6,7 +6,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -G DEPTH=16 --top nfe_ftq_formal_top nfe_pkg.sv nfe_redirect_if.sv nfe_bpu_ftq_if.sv nfe_ftq_fetch_if.sv nfe_ftq_rd_if.sv nfe_ftq_ctrl_if.sv nfe_ftq.sv nfe_ftq_chk.sv nfe_ftq_formal_top.sv
+read_slang -DFORMAL -G DEPTH=16 --top nfe_ftq_formal_top nfe_pkg.sv nfe_redirect_if.sv nfe_bpu_ftq_if.sv nfe_ftq_fetch_if.sv nfe_ftq_rd_if.sv nfe_ftq_ctrl_if.sv nfe_ram_1r1w.sv nfe_ftq.sv nfe_ftq_chk.sv nfe_ftq_formal_top.sv
 prep -top nfe_ftq_formal_top
 setundef -undriven -anyseq
 
@@ -17,6 +17,7 @@ setundef -undriven -anyseq
 ../../rtl/if/nfe_ftq_fetch_if.sv
 ../../rtl/if/nfe_ftq_rd_if.sv
 ../../rtl/if/nfe_ftq_ctrl_if.sv
+../../rtl/common/nfe_ram_1r1w.sv
 ../../rtl/ftq/nfe_ftq.sv
 ../../dv/checkers/nfe_ftq_chk.sv
 nfe_ftq_formal_top.sv

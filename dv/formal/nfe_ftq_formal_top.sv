@@ -65,6 +65,24 @@ module nfe_ftq_formal_top
   assign f_valid_o = u_ftq_fetch_if.f_valid;
   assign tr_valid_o = u_ftq_ctrl_if.tr_valid;
 
+  // training metadata read
+  logic meta_read_q;
+  ftq_idx_t meta_read_idx_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      meta_read_q <= 1'b0;
+      meta_read_idx_q <= '0;
+    end else begin
+      meta_read_q <= u_ftq.u_meta.re_i;
+      meta_read_idx_q <= ftq_idx_t'(u_ftq.u_meta.raddr_i);
+    end
+  end
+
+  always_comb begin
+    if (!rst_i) assert (!tr_valid_o || (meta_read_q && meta_read_idx_q == u_ftq.train_q.idx));
+  end
+
   nfe_ftq #(
       .FTQ_DEPTH(DEPTH)
   ) u_ftq (

@@ -316,9 +316,9 @@ module nfe_ftq
   end
 
   // training metadata
-  // the row of train_d is read in every cycle, so the data belongs to train_q and a
-  // waiting pointer reads its entry again. An entry's s1 write must precede that read
-  // by a cycle, because a read in the cycle of the write returns the old row.
+  // the row of the next training entry is read in every cycle, so a waiting pointer reads
+  // its entry again. a read in the cycle of an s1 write returns the old row, which training
+  // never uses because an entry is released only after one of its micro-ops was delivered
   assign meta_raddr = META_ADDR_W'(train_d.idx);
 
   nfe_ram_1r1w #(

@@ -296,11 +296,15 @@ module nfe_ftq_smoke_tb;
     int unsigned commit_lag = 0;
     logic [FTQ_IDX_W:0] commit_at;
     logic [FTQ_IDX_W:0] fetch_at;
+    logic s1_pending = 1'b0;
+    ftq_idx_t s1_pending_idx = '0;
     for (int unsigned count = 0; count < cycles; count++) begin
       int unsigned uncommitted;
       idle_inputs();
 
-      // prediction side
+      // prediction side, s1 a cycle after each accepted s0 write unless a redirect meets it
+      u_bpu_ftq_if.s1_wr  = s1_pending && !u_redirect_if.valid;
+      u_bpu_ftq_if.s1_idx = s1_pending_idx;
       if ($urandom_range(9) < 7) begin
         u_bpu_ftq_if.s0_wr = !u_bpu_ftq_if.full;
         u_bpu_ftq_if.s0_start = 41'(next_start);
@@ -316,7 +320,9 @@ module nfe_ftq_smoke_tb;
                 "random: fetch start");
         end
       end
-      if (u_bpu_ftq_if.s0_wr && !u_bpu_ftq_if.full && !u_redirect_if.valid) begin
+      s1_pending = u_bpu_ftq_if.s0_wr && !u_bpu_ftq_if.full && !u_redirect_if.valid;
+      s1_pending_idx = u_bpu_ftq_if.s0_idx;
+      if (s1_pending) begin
         written_start[u_bpu_ftq_if.s0_idx] = u_bpu_ftq_if.s0_start;
         next_start++;
       end
