@@ -49,8 +49,8 @@ where the five proofs share the 8-core machine with lint and elaboration.
      - result
      - time
    * - ``ftq16``
-     - FTQ pointer order, training step, full refusal, commit step and
-       training progress (listed below)
+     - FTQ pointer order, training step, full refusal, commit step,
+       training progress and training read address (listed below)
      - ``FTQ_DEPTH`` 16
      - smtbmc yices, k-induction
      - unbounded (k = 4)
@@ -150,6 +150,14 @@ the training pointer, with a lap bit to tell a full queue from an empty one.
        offered entry taken) training has nothing left.
      - ``nfe_ftq_chk``
      - ``a_training_catches_up``
+   * - Training presents an entry only while the metadata row at the read
+       port was read in the previous cycle at that entry's index. The proofs
+       hold this part in the FTQ formal testbench as an immediate assertion.
+       Simulation also checks that s1 wrote the entry, since its allocation,
+       before the cycle of that read, which the proofs leave out because the
+       formal testbench drives s1 freely.
+     - ``nfe_ftq_chk``
+     - ``a_train_meta_fresh``
    * - A BTB or bimodal write comes exactly ``TRAIN_LATENCY`` (2) cycles after
        a training take, and its set or index is that of the entry taken then.
      - ``nfe_ctrl_chk``
