@@ -318,9 +318,9 @@ Review of the register-file macros and the smaller micro-op cache tag store
 Moving the bimodal base, the tagged tables, the per-parcel line metadata of
 the micro-op cache and the training-only metadata of the FTQ into 1R1W
 register files, and the capacity rule of the micro-op cache, were reviewed
-once. Of these changes only the bimodal base and the tagged tables are built
-so far (``nfe_ram_1r1w``). The other findings name the run that must cover
-them once their part is built.
+once. The bimodal base, the tagged tables and the training metadata of the
+FTQ are built (``nfe_ram_1r1w``). The other findings name the run that must
+cover them once their part is built.
 
 .. list-table::
    :header-rows: 1
@@ -370,6 +370,9 @@ them once their part is built.
      - Training reads, in every cycle, the row of the entry that its pointer
        will hold in the next cycle, so a waiting pointer reads again and no
        entry is read before s1 has written it.
-     - not built yet (the training metadata is still in flops); an assertion
-       in the FTQ checker and a top-level run with exceptions at block starts
-       while the FTQ is nearly empty
+     - ``a_train_meta_fresh`` in ``nfe_ftq_chk`` and the ``trap_block_starts``
+       runs of ``make test`` (more than 350 block-start traps with training
+       caught up in each, prediction model on). With the read moved one entry
+       ahead on a copy of the design, the assertion fired and, with
+       assertions off, the prediction model reported a missing training
+       write in ``exception_interrupt_block_start``

@@ -2,7 +2,7 @@
 TB_PRIM_SEEDS ?= 1 2 3
 TB_PRIM_CYCLES ?= 50000
 TB_PRIM_RAMS := ram_d128_w56 ram_d128_w64 ram_d32_w8 ram_d256_w120
-TB_PRIM_MACRO_RAMS := ram_asap7_d128_w56 ram_asap7_d1024_w2_macro
+TB_PRIM_MACRO_RAMS := ram_asap7_d128_w56 ram_asap7_d1024_w2_macro ram_asap7_d64_w490 ram_asap7_d32_w490
 TB_PRIM_BENCHES := fifo_depth4 fifo_depth5 fifo_depth1 skid arb_n5 arb_n8 \
   $(TB_PRIM_RAMS) $(addsuffix _macro,$(TB_PRIM_RAMS)) $(TB_PRIM_MACRO_RAMS)
 TB_PRIM_MODELS := syn/models/fakeregfile_32x46.sv syn/models/fakeregfile_64x64.sv syn/models/fakeregfile_128x64.sv
@@ -35,16 +35,18 @@ $(TB_BUILD)/prim/%/tb_prim: rtl/common.f rtl/common/nfe_fifo.sv rtl/common/nfe_s
 	  dv/tb/prim/$(call tb_prim_top,$*).sv > $(@D)/build.log 2>&1 \
 	  || { echo "tb-prim: FAIL, $* does not build (see $(@D)/build.log)"; exit 1; }
 
-# the model cannot tell flops from macros, so the elaborated tree must hold one 128x64 macro
-# per 128 rows and 64 bits
+# the model cannot tell flops from macros, so the elaborated tree must hold the macros that
+# the depth selects (32x46, 64x64, or 128x64 stacked), tiled over the width
 define tb_prim_macro_check
 $(TB_VERILATOR) --json-only $(TB_VFLAGS) --top-module tb_nfe_ram_1r1w $(call tb_prim_param,$(1)) \
 	  $(call tb_prim_macros,$(1)) -Mdir $(@D)/tree rtl/common/nfe_ram_1r1w.sv dv/tb/prim/tb_nfe_ram_1r1w.sv \
 	  > $(@D)/tree.log 2>&1 || { echo "tb-prim: FAIL, $(1) does not elaborate (see $(@D)/tree.log)"; exit 1; }; \
-	expected=$$(( $(call tb_prim_depth,$(1)) / 128 * (($(call tb_prim_width,$(1)) + 63) / 64) )); \
-	found=$$(grep -o '"modName":"fakeregfile_128x64"' $(@D)/tree/*.tree.json | wc -l); \
+	depth=$(call tb_prim_depth,$(1)); width=$(call tb_prim_width,$(1)); \
+	case $$depth in 32) rows=32; bits=46;; 64) rows=64; bits=64;; *) rows=128; bits=64;; esac; \
+	expected=$$(( (depth + rows - 1) / rows * ((width + bits - 1) / bits) )); \
+	found=$$(grep -o "\"modName\":\"fakeregfile_$${rows}x$${bits}\"" $(@D)/tree/*.tree.json | wc -l); \
 	[ $$found -eq $$expected ] \
-	  || { echo "tb-prim: FAIL, $(1) holds $$found fakeregfile_128x64 macros, expected $$expected"; exit 1; }
+	  || { echo "tb-prim: FAIL, $(1) holds $$found fakeregfile_$${rows}x$${bits} macros, expected $$expected"; exit 1; }
 endef
 
 # the benches alone, so that a mutant run times its test apart from the build

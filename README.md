@@ -39,8 +39,9 @@ either from a 2,304-micro-op cache or from a 6-wide decoder.
   registers, a 512-entry history-indexed indirect target table, and a 32-entry
   return stack. History and stack are checkpointed per block and repaired on
   every redirect.
-- Fetch target queue of 48 entries (16 to 64) in flops with prediction,
-  prefetch, fetch, commit and training pointers.
+- Fetch target queue of 48 entries (16 to 64) with prediction, prefetch,
+  fetch, commit and training pointers. The metadata that only training reads
+  sits in a register file, the rest in flops.
 - Commit-time training with a fixed write latency, so a reference model
   reproduces every prediction bit for bit.
 - ITLB with Sv39 4 KiB, 2 MiB and 1 GiB pages, ASID tags, SFENCE.VMA and a
@@ -213,6 +214,7 @@ runs, none of which fails a test:
 | a 32-bit instruction completed from the next block goes to the decoder as its own group | one extra cycle per straddling block on the decoder path |
 | an illegal instruction ends its block and carries its own prediction fields, which are 0 unless it was the block's last instruction | the fault micro-op is still precise |
 | the FTQ trusts the back end to commit in order and to name live entries | only the bound checker catches a protocol error |
+| training uses the FTQ metadata row read in the cycle before, so an entry must not be released in or before the cycle of its s1 write | the interface allows no such release, because a redirect or commit names a delivered micro-op; `a_train_meta_fresh` checks it in simulation, and the FTQ proofs cover only the read address, since the property with the s1 write did not finish an induction step in 5 minutes |
 | a mispredict that names an entry after its flagged micro-op committed may reach training too late | that entry's outcome is not trained |
 | the micro-BTB keeps full 41-bit tags and targets | about 2,800 flops |
 | an inclusive redirect at a 32-bit instruction on the last parcel before a page end sets the entry's end one parcel past the block limit | no stage reads that end afterwards, since training uses the recorded redirect |
