@@ -467,6 +467,8 @@ and is decided one cycle later at the earliest. The lookup comes with the block 
 I-cache tag stage, one cycle after s1, so a redirect reaches the queue head in
 5 cycles on a hit: registered redirect (0), s0 (1), s1 and I-cache read (2),
 lookup and data read (3), coverage, decision and queue write (4), head (5).
+A redirect whose first block misses the ITLB takes longer by the wait for its
+walk, which this count leaves out.
 The data read in the lookup cycle is enabled by the tag compare alone, without
 the kill and write terms, because the build buffer chooses its victim from the
 macros that are read. A block of more than eight micro-ops takes a second

@@ -305,7 +305,7 @@ void Backend::observe(const Ports &ports, uint64_t cycle) {
     stats_.latency_sum += latency;
     stats_.latency_min = std::min(stats_.latency_min, latency);
     stats_.latency_max = std::max(stats_.latency_max, latency);
-    uoc_latency_sample(latency, ports.uop_ftq_idx[0]);
+    uoc_latency_sample(latency, ports.uop_ftq_idx[0], ports.uop[0].pc - 2 * ports.uop_offset[0]);
     latency_open_ = false;
   }
 

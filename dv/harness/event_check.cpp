@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <map>
 #include <string>
 #include <vector>
@@ -14,6 +15,13 @@ namespace {
 constexpr unsigned kEvents = 9;
 constexpr unsigned kPredecodeCause = 7;
 constexpr uint64_t kMissSlack = 3;
+constexpr size_t kTraceCycles = 256;
+constexpr uint64_t kVpnMask = (1ull << 27) - 1;
+
+// cycles after redirect_valid_i of a hit redirect without a stall, at the observation points
+constexpr uint64_t kHitLatency = 5;
+constexpr uint64_t kS0Write = 2;
+constexpr uint64_t kS0ToPop = 2;
 
 enum Event : unsigned {
   EV_BUBBLE = 0,
@@ -50,6 +58,7 @@ struct Sample {
   bool uoc_wr_valid = false;
   bool uoc_wr_ready = false;
   unsigned uoc_wr_count = 0;
+  unsigned write_banks = 0;
 };
 
 struct Window {
@@ -78,8 +87,46 @@ struct LatencyStats {
   }
 };
 
+// one cycle at the ports and observation points, for the redirect latency causes
+struct Trace {
+  uint64_t at = 0;
+  unsigned events = 0;
+  bool ready = false;
+  bool walk = false;
+  uint64_t walk_vpn = 0;
+  bool fill = false;
+  uint64_t fill_line = 0;
+  bool s0_wr = false;
+  unsigned s0_idx = 0;
+  bool override = false;
+  bool dec_pop = false;
+  unsigned dec_idx = 0;
+  bool queue_write = false;
+  unsigned write_banks = 0;
+};
+
+struct PortRedirect {
+  uint64_t cycle = 0;
+  unsigned cause = 0;
+  uint64_t target = 0;
+};
+
+struct SlowHit {
+  uint64_t cycle, latency;
+  unsigned cause, ftq_idx;
+  uint64_t start;
+  std::string stage, reason, detail;
+};
+
 struct State {
   Sample sample;
+  uint64_t now = 0;
+  std::deque<Trace> trace;
+  PortRedirect redirect;
+  std::map<unsigned, uint64_t> line_by_id;
+  bool walk_busy = false;
+  uint64_t walk_vpn = 0;
+  std::vector<SlowHit> slow_hits;
   bool uoc_present = false;
   unsigned depth = 0;
 
@@ -116,7 +163,7 @@ struct State {
   std::map<unsigned, bool> path_of;
   std::map<unsigned, bool> counted_pop;
   uint64_t correct_blocks = 0, correct_hits = 0;
-  LatencyStats latency_hit, latency_decoded;
+  LatencyStats latency_hit, latency_decoded, latency_walk;
 };
 
 State state;
@@ -173,13 +220,102 @@ uint64_t count_in(const std::vector<uint64_t> &cycles, uint64_t from, uint64_t t
 
 bool any_in(const std::vector<uint64_t> &cycles, uint64_t from, uint64_t to) { return count_in(cycles, from, to) > 0; }
 
+const char *redirect_name(unsigned cause) {
+  static const char *const names[] = {"mispredict", "exception", "interrupt", "debug halt",
+                                      "FENCE.I",    "SFENCE.VMA", "context",   "correction"};
+  return names[cause & 7];
+}
+
+// offsets from the redirect of the cycles in [from, to] that match
+template <typename Match>
+std::string offsets(const std::vector<Trace> &window, uint64_t redirect, uint64_t from, uint64_t to, Match match) {
+  std::string text;
+  for (const Trace &t : window)
+    if (t.at >= from && t.at <= to && match(t)) {
+      long long offset = (long long)t.at - (long long)redirect;
+      text += (text.empty() ? "" : " ") + std::string(offset < 0 ? "" : "+") + std::to_string(offset);
+    }
+  return text;
+}
+
+// the stage that held a hit redirect past its latency, and what the ports showed meanwhile
+void classify_hit(SlowHit &hit, const std::vector<Trace> &window, uint64_t presented) {
+  uint64_t r = hit.cycle;
+  const Trace *s0 = nullptr, *pop = nullptr, *write = nullptr;
+  for (const Trace &t : window) {
+    if (!s0 && t.s0_wr && t.s0_idx == hit.ftq_idx && t.at > r) s0 = &t;
+    if (!pop && t.dec_pop && t.dec_idx == hit.ftq_idx && t.at > r) pop = &t;
+    if (pop && !write && t.queue_write) write = &t;
+  }
+  if (!s0 || !pop || !write) {
+    hit.stage = "unknown";
+    hit.reason = "block not seen at the observation points";
+    return;
+  }
+
+  std::vector<std::string> stages, reasons, details;
+  auto add = [&](const std::string &reason, const std::string &where) {
+    if (where.empty()) return;
+    reasons.push_back(reason);
+    details.push_back(reason + " " + where);
+  };
+  auto ready_low = [](const Trace &t) { return !t.ready; };
+  auto event = [](unsigned bit) { return [bit](const Trace &t) { return bool((t.events >> bit) & 1); }; };
+  unsigned bank = unsigned(hit.start >> 5) & 3, set = unsigned(hit.start >> 6) & 63;
+  if (s0->at > r + kS0Write) {
+    stages.push_back("prediction");
+    add("BTB or indirect write to its bank",
+        offsets(window, r, r, s0->at - 1, [&](const Trace &t) { return bool((t.write_banks >> bank) & 1); }));
+    add("BTB or indirect write to another bank",
+        offsets(window, r, r, s0->at - 1, [&](const Trace &t) { return bool(t.write_banks & ~(1u << bank)); }));
+    add("FTQ full", offsets(window, r, r + 1, s0->at - 1, event(EV_FTQ_FULL)));
+    add("uop_ready_i low", offsets(window, r, r, s0->at - 1, ready_low));
+  }
+  if (pop->at > s0->at + kS0ToPop) {
+    stages.push_back("fetch");
+    add("fill of its I-cache set", offsets(window, r, r - 1, pop->at - 1, [&](const Trace &t) {
+          return t.fill && ((t.fill_line >> 6) & 63) == set;
+        }));
+    add("fill of another set", offsets(window, r, r - 1, pop->at - 1, [&](const Trace &t) {
+          return t.fill && ((t.fill_line >> 6) & 63) != set;
+        }));
+    add("walk", offsets(window, r, r, pop->at - 1, [](const Trace &t) { return t.walk; }));
+    add("I-cache miss", offsets(window, r, s0->at, pop->at - 1, event(EV_ICACHE)));
+    add("s1 override", offsets(window, r, s0->at, pop->at - 1, [](const Trace &t) { return t.override; }));
+    add("uop_ready_i low", offsets(window, r, s0->at, pop->at - 1, ready_low));
+  }
+  if (write->at > pop->at) {
+    stages.push_back("stream");
+    add("queue full", offsets(window, r, pop->at, write->at - 1, event(EV_QUEUE_FULL)));
+    add("uop_ready_i low", offsets(window, r, pop->at, write->at - 1, ready_low));
+  }
+  if (presented > write->at + 1) {
+    stages.push_back("queue");
+    add("uop_ready_i low", offsets(window, r, write->at, presented - 1, ready_low));
+  }
+  if (stages.empty()) stages.push_back("none");
+
+  // the table groups by the kinds of evidence, the case lines give their cycles
+  auto join = [](const std::vector<std::string> &items, const char *glue) {
+    std::string text;
+    for (const std::string &item : items) text += (text.empty() ? "" : glue) + item;
+    return text;
+  };
+  hit.stage = join(stages, ", ");
+  hit.reason = reasons.empty() ? "nothing visible" : join(reasons, ", ");
+  hit.detail = "s0 +" + std::to_string(s0->at - r) + ", decision +" + std::to_string(pop->at - r) + ", queue write +" +
+               std::to_string(write->at - r) + ", head +" + std::to_string(presented - r) +
+               (details.empty() ? "" : "; " + join(details, "; "));
+}
+
 }  // namespace
 
 extern "C" void nfe_event_dpi_sample(unsigned int ftq_depth, svBit reset, svBit s0_wr, unsigned int s0_idx,
                                      svBit s1_override, svBit redirect_valid, unsigned int redirect_cause,
                                      unsigned int redirect_idx, svBit tr_take, unsigned int tr_idx,
                                      svBit uoc_present, svBit dec_pop, unsigned int dec_idx, svBit dec_hit,
-                                     svBit uoc_wr_valid, svBit uoc_wr_ready, unsigned int uoc_wr_count) {
+                                     svBit uoc_wr_valid, svBit uoc_wr_ready, unsigned int uoc_wr_count,
+                                     unsigned int write_banks) {
   Sample &s = state.sample;
   s.valid = true;
   s.depth = ftq_depth;
@@ -199,6 +335,7 @@ extern "C" void nfe_event_dpi_sample(unsigned int ftq_depth, svBit reset, svBit 
   s.uoc_wr_valid = uoc_wr_valid;
   s.uoc_wr_ready = uoc_wr_ready;
   s.uoc_wr_count = uoc_wr_count;
+  s.write_banks = write_banks;
   state.depth = ftq_depth;
   state.uoc_present = uoc_present;
   if (!reset && dec_pop) {
@@ -227,6 +364,9 @@ void events_reset(uint64_t cycle) {
   state.walk_open = false;
   state.path_of.clear();
   state.counted_pop.clear();
+  state.trace.clear();
+  state.line_by_id.clear();
+  state.walk_busy = false;
   state.reset_cycles.push_back(cycle);
   state.expect_first_read = true;
 }
@@ -269,7 +409,11 @@ void events_observe(const Ports &ports, uint64_t cycle) {
     state.walks.back().closed = true;
     state.walk_open = false;
   }
-  if (ports.redirect_valid) state.redirect_cycles.push_back(cycle);
+  if (ports.redirect_valid) {
+    state.redirect_cycles.push_back(cycle);
+    state.redirect = {cycle, ports.redirect_cause, ports.redirect_target};
+  }
+  state.now = cycle;
 
   if (!state.have_previous || !s.valid) {
     state.have_previous = true;
@@ -342,6 +486,30 @@ void events_observe(const Ports &ports, uint64_t cycle) {
   state.counted[EV_QUEUE_FULL] += seen[EV_QUEUE_FULL] && p_any;
   if (seen[EV_QUEUE_FULL] && !p_any) note(EV_QUEUE_FULL, at, false, true, false);
 
+  Trace t;
+  t.at = at;
+  t.events = ports.events;
+  t.ready = p.uop_ready;
+  if (p.tlb_req_valid) {
+    state.walk_busy = true;
+    state.walk_vpn = p.tlb_req_vpn & kVpnMask;
+  }
+  t.walk = state.walk_busy;
+  t.walk_vpn = state.walk_vpn;
+  if (p.tlb_resp_valid) state.walk_busy = false;
+  if (p.arvalid && p.arready) state.line_by_id[p.arid] = p.araddr;
+  t.fill = p.rvalid && p.rready && p.rlast;
+  t.fill_line = t.fill ? state.line_by_id[p.rid] : 0;
+  t.s0_wr = s.s0_wr;
+  t.s0_idx = s.s0_idx;
+  t.override = s.s1_override;
+  t.dec_pop = s.dec_pop;
+  t.dec_idx = s.dec_idx;
+  t.queue_write = s.uoc_wr_valid && s.uoc_wr_ready;
+  t.write_banks = s.write_banks;
+  state.trace.push_back(t);
+  if (state.trace.size() > kTraceCycles) state.trace.pop_front();
+
   if (s.uoc_wr_valid && s.uoc_wr_ready) {
     state.streamed_uops += s.uoc_wr_count;
     state.uoc_wr_cycles++;
@@ -359,12 +527,39 @@ void uoc_delivered(unsigned ftq_idx) {
   state.correct_hits += state.path_of[ftq_idx];
 }
 
-void uoc_latency_sample(uint64_t latency, unsigned ftq_idx) {
+void uoc_latency_sample(uint64_t latency, unsigned ftq_idx, uint64_t block_start) {
   auto found = state.path_of.find(ftq_idx);
-  if (state.uoc_present && found != state.path_of.end() && found->second)
-    state.latency_hit.add(latency);
-  else
+  if (!state.uoc_present || found == state.path_of.end() || !found->second) {
     state.latency_decoded.add(latency);
+    return;
+  }
+
+  // the presenting cycle is not in the trace yet, the redirect is
+  uint64_t presented = state.now, redirect = presented - latency;
+  std::vector<Trace> window;
+  for (const Trace &t : state.trace)
+    if (t.at + 1 >= redirect) window.push_back(t);
+
+  // a walk of the page of the redirect target is the one allowed exclusion
+  uint64_t vpn = (state.redirect.target >> 12) & kVpnMask;
+  bool walked = state.redirect.cycle == redirect && std::any_of(window.begin(), window.end(), [&](const Trace &t) {
+                  return t.at >= redirect && t.walk && t.walk_vpn == vpn;
+                });
+  if (walked) {
+    state.latency_walk.add(latency);
+    return;
+  }
+  state.latency_hit.add(latency);
+  if (latency <= kHitLatency) return;
+
+  SlowHit hit{redirect, latency, state.redirect.cause, ftq_idx, block_start, "", "", ""};
+  if (state.redirect.cycle != redirect) {
+    hit.stage = "unknown";
+    hit.reason = "redirect not seen at the ports";
+  } else {
+    classify_hit(hit, window, presented);
+  }
+  state.slow_hits.push_back(hit);
 }
 
 bool events_final(std::string &err) {
@@ -403,7 +598,10 @@ bool events_final(std::string &err) {
     if (!walk.closed) continue;
     uint64_t from = walk.start - std::min(walk.start, kMissSlack), to = walk.end + kMissSlack;
     if (any_in(state.redirect_cycles, from, to) || any_in(state.reset_cycles, from, to)) continue;
-    uint64_t need = walk.end - walk.start;
+    // a predecode correction flushes the waiting fetch, and the walk goes on without it
+    auto flush = std::lower_bound(state.applied_cycles.begin(), state.applied_cycles.end(), walk.start);
+    if (flush != state.applied_cycles.end() && *flush < walk.end) to = *flush + kMissSlack;
+    uint64_t need = std::min(walk.end, to - kMissSlack) - walk.start;
     uint64_t got = count_in(state.itlb_cycles, from, to);
     state.counted[EV_ITLB] += need;
     if (got + 1 < need) {
@@ -423,7 +621,7 @@ void events_report(FILE *out) {
   const char *const checks[kEvents] = {
       "bit-exact",
       "within a fill +-3 or flushed, first fill after reset at least its length",
-      "within a walk +-3 or flushed, each walk without a redirect at least its length",
+      "within a walk +-3 or flushed, each walk without a redirect at least its length up to any correction",
       "bit-exact",
       "bit-exact",
       "bit-exact",
@@ -451,8 +649,39 @@ bool uoc_hit_rate(double &percent) {
 bool uoc_hit_latency(uint64_t &worst, uint64_t &count) {
   if (!state.uoc_present) return false;
   worst = state.latency_hit.max;
-  count = state.latency_hit.count;
+  count = state.latency_hit.count + state.latency_walk.count;
   return true;
+}
+
+void uoc_latency_report(FILE *out, const std::string &program, uint32_t seed) {
+  if (!state.uoc_present) return;
+  const LatencyStats &walk = state.latency_walk;
+  if (walk.count)
+    std::fprintf(out, "  excluded               %llu hit redirects whose first block waited for a walk, max %llu\n",
+                 (unsigned long long)walk.count, (unsigned long long)walk.max);
+  else
+    std::fprintf(out, "  excluded               0 hit redirects whose first block waited for a walk\n");
+  if (state.slow_hits.empty()) return;
+
+  struct Row {
+    uint64_t count = 0, worst = 0;
+  };
+  std::map<std::pair<std::string, std::string>, Row> table;
+  for (const SlowHit &hit : state.slow_hits) {
+    Row &row = table[{hit.stage, hit.reason}];
+    row.count++;
+    row.worst = std::max(row.worst, hit.latency);
+  }
+  std::fprintf(out, "hit redirects over %llu    by the stage that held the block and what the ports showed meanwhile\n",
+               (unsigned long long)kHitLatency);
+  std::fprintf(out, "  %6s %6s  %-22s %s\n", "count", "worst", "stage", "seen in the window");
+  for (const auto &entry : table)
+    std::fprintf(out, "  %6llu %6llu  %-22s %s\n", (unsigned long long)entry.second.count,
+                 (unsigned long long)entry.second.worst, entry.first.first.c_str(), entry.first.second.c_str());
+  for (const SlowHit &hit : state.slow_hits)
+    std::fprintf(out, "  slow hit: %s seed %u cycle %llu %s, FTQ %u at 0x%llx, %llu cycles, held in %s (%s)\n",
+                 program.c_str(), seed, (unsigned long long)hit.cycle, redirect_name(hit.cause), hit.ftq_idx,
+                 (unsigned long long)hit.start, (unsigned long long)hit.latency, hit.stage.c_str(), hit.detail.c_str());
 }
 
 void uoc_report(FILE *out) {

@@ -267,7 +267,8 @@ void events_report(FILE *out);
 void uoc_report(FILE *out);
 bool uoc_hit_rate(double &percent);
 bool uoc_hit_latency(uint64_t &worst, uint64_t &count);
-void uoc_latency_sample(uint64_t latency, unsigned ftq_idx);
+void uoc_latency_sample(uint64_t latency, unsigned ftq_idx, uint64_t block_start);
+void uoc_latency_report(FILE *out, const std::string &program, uint32_t seed);
 void uoc_delivered(unsigned ftq_idx);
 
 // hooks for further checkers, weak so that a build may leave them out

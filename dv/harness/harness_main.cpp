@@ -393,6 +393,8 @@ int main(int argc, char **argv) {
     std::printf("replayed lookups         n/a\n");
   }
   uoc_report(stdout);
+  uoc_latency_report(stdout, options.random_count ? "--random " + std::to_string(options.random_count) : options.elf,
+                     options.seed);
   double delivery = sustained_delivery(stats);
   if (options.expect_delivery > 0 && failure.empty() && delivery < options.expect_delivery) {
     char text[160];
@@ -414,7 +416,7 @@ int main(int argc, char **argv) {
       failure = "redirect latency on a micro-op cache hit not measured";
     else if (worst_latency > options.expect_hit_latency)
       failure = "redirect latency on a micro-op cache hit up to " + std::to_string(worst_latency) +
-                " cycles, target at most " + std::to_string(options.expect_hit_latency);
+                " cycles, over the limit of " + std::to_string(options.expect_hit_latency);
   }
   std::printf("branch MPKI              %.3f (%llu mispredict redirects)\n",
               1000.0 * ratio(stats.mispredicts, stats.committed), (unsigned long long)stats.mispredicts);

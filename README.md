@@ -134,15 +134,15 @@ high and no mispredict.
 | --- | --- | --- | --- |
 | sustained micro-ops per cycle, 8-instruction blocks, always ready | 5.4 | 5.99 | `--elf sw/bb8.elf --seed 1 --ready 100 --expect-delivery 5.4` |
 | sustained micro-ops per cycle, taken branch every 4 instructions | 3.7 | 3.99 | `--elf sw/bb4.elf --seed 1 --ready 100 --expect-delivery 3.7` |
-| sustained micro-ops per cycle, 128 taken blocks of 4 and of 8 instructions | 3.7, 5.4 | 3.99, 4.55 | `--elf sw/bb4_128.elf --seed 1 --ready 100 --upc-target 3.7`, `sw/bb8_128.elf` likewise |
-| sustained micro-ops per cycle, 200 and 576 taken blocks of 4 instructions | 3.7 | 3.96, 3.27 | `sw/bb4_200.elf`, `sw/bb4_576.elf` with `--seed 1 --ready 100` |
+| sustained micro-ops per cycle, 128 taken blocks of 4 and of 8 instructions | 3.7, 5.4 | 3.99, 4.55. The 8-instruction loop does not fit. Its 257 lines fall in the 32 even sets, 8 lines to a set of 6 ways, so at most 193 lines (75%) stay resident, and 49.78% of its blocks were streamed | `--elf sw/bb4_128.elf --seed 1 --ready 100 --upc-target 3.7`, `sw/bb8_128.elf` likewise |
+| sustained micro-ops per cycle, 200 and 576 taken blocks of 4 instructions | 3.7 | 3.96, 3.27. The 576-block loop does not fit. It needs 577 lines of the 384 that the cache has, 9 or 10 to a set, so at most 384 lines (67%) stay resident, and 43.87% of its blocks were streamed | `sw/bb4_200.elf`, `sw/bb4_576.elf` with `--seed 1 --ready 100` |
 | micro-ops per cycle, 128 blocks of 4 with one mispredicted branch per iteration | result only | 2.90 | `--elf sw/bb4_128_mispredict.elf --seed 1 --ready 100 --expect-hit-latency 5` |
 | prediction bubbles per taken block predicted by the micro-BTB | 0 | 0 (max 0) on every run | all runs, e.g. `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | prediction bubbles per taken block predicted by the main BTB only, direction from TAGE or not | at most 1 | 1.0 (max 1) on every run | same |
 | successor-table hits | result only | 15,206 (bb4_128), 18,474 (bb4_576), 6,617 (succ_chain) | the kernel lines above and `--elf obj/cases/succ_chain.elf --seed 1 --ready 100` |
-| redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 699 of calltree); worst 9 in `--random 20000 --seed 5` | bb4_128_mispredict line above, calltree |
+| redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 699 of calltree); up to 9 in the random runs, see the known issues | bb4_128_mispredict line above, calltree, the random lines with `--expect-hit-latency 5` |
 | redirect to first micro-op, I-cache and decoder, line present | 8 cycles | 7 (calltree min and most often) | calltree |
-| micro-op cache hit rate, footprint half the capacity | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass); 93.41% and 92.16% with random entry offsets and 8- and 4-instruction blocks | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf` |
+| micro-op cache hit rate, footprint half the capacity, with the lines it needs when every window is packed six micro-ops to a line | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass, 289 lines); 93.41% and 92.16% with random entry offsets and 8- and 4-instruction blocks (325 lines with three sets over six, and 397 lines); 7.40% on a straight loop of 32-bit instructions with its head at byte 4 of a window (289 lines); 0.00% on RVC-dense windows with fused pairs (266 lines) | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf`, `obj/cases/uoc_half_straight_head4.elf`, `obj/cases/uoc_half_rvc_fused.elf` likewise |
 | branch MPKI, calltree | result only | 22.2 (39.7 with the bimodal base alone) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | branch MPKI, switch dispatch and function-table calls | result only | 43.1, mostly indirect calls of which half are random | `--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70` |
 | micro-ops per cycle, calltree | result only | 0.98 | calltree |
@@ -174,6 +174,19 @@ the cycles without an s0 write between a taken block's s0 write and the s0
 write of its target, excluding cycles of a full FTQ, an applied redirect or a
 replayed lookup, which are reported apart.
 
+The redirect latency runs from the cycle in which `redirect_valid_i` is high
+to the first cycle that presents a micro-op, and it counts as a micro-op cache
+hit when `u_uoc_align_if.dec_pop` streamed the block of that micro-op. A hit
+redirect whose target page is walked on the L2 TLB port in that time is
+counted apart. For every other hit redirect over 5 cycles the harness prints
+the stage that held the block and what the ports showed meanwhile, and a table
+of counts and worst latencies by stage and cause. The stage is judged against
+a redirect without a stall, which the observation points show as the s0 write
+of the block two cycles after the redirect, its decision and first queue write
+two cycles later and the head one cycle after that. The evidence is taken from
+AXI fills and the I-cache set they fill, walks, BTB and indirect-table writes
+to the bank of the block, s1 overrides, the stall events and `uop_ready_i`.
+
 ## Known issues
 
 Each line is a missing feature, a missed target, a failing test or a known
@@ -183,11 +196,11 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | issue | reason |
 | --- | --- |
 | micro-op cache hit rate 93.41% and 92.16% on the half-capacity kernels with random entry offsets (target 95%) | sets that the loop overfills, and a footprint of 4-instruction blocks that needs more lines than the cache has while a line holds micro-ops of one window only; listed as failing runs |
-| sustained delivery of 3.27 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.55 on 128 blocks of 8 with gaps (targets 3.7 and 5.4) | the micro-op cache holds 44% and 50% of those loops, which need more lines than it has. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
-| redirect latency on a micro-op cache hit reaches 7 to 9 cycles in some random runs (target 5) | not analysed; every redirect of the delivery and calltree runs takes 5 |
+| micro-op cache hit rate 7.40% on `uoc_half_straight_head4` and 0.00% on `uoc_half_rvc_fused` (target 95%) | not analysed. Packed six micro-ops to a line, the two loops need 289 and 266 lines with at most six in a set, so both would fit. Every block of both loops falls through to the next, and a fall-through block after a decoded block is decoded too, so one miss can take the rest of an iteration to the decoder. Listed as failing runs |
+| sustained delivery of 3.27 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.55 on 128 blocks of 8 with gaps, two loops that do not fit the micro-op cache (targets 3.7 and 5.4) | the loops need 577 lines and 257 lines in 32 sets, of which at most 67% and 75% can stay resident, and the micro-op cache streamed 44% and 50% of their blocks. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
+| redirect latency on a micro-op cache hit over 5 cycles in seven runs with `--expect-hit-latency 5`: `--random 20000 --seed 5` (worst 7), `--random 20000 --seed 6 --ready 60 --resolve 2:12` (9), `--random 5000 --seed 7 --interrupts 20 --debug-halts 5` (7), `--random 5000 --seed 8 --reset-at 1500,4000` (7), `--random 5000 --seed 9 --axi-errors 4` (7), `--random 5000 --seed 32 --fill-at-redirect` (6) and `--random 20000 --seed 41 --ready 70 --resolve 8:40` (7) | of the 20 slow hit redirects, 15 reached the decision two to four cycles late, with s0 on time, after an AXI fill to another I-cache set ended in the cycle after the redirect. The other 5, all exception or context redirects, wrote s0 one cycle late because a BTB or indirect-table write went to the bank of the target in the cycle of its lookup. No redirect was excluded for a walk. Every redirect of the delivery and calltree runs takes 5. Listed as failing runs |
 | the whole design misses 400 MHz at the slow corner by 4,435.7 ps before placement, with 2,626,954 cells (`make synth`) | the timing of the merged design has not been worked on. The 20 worst endpoints all lie on paths from the tag registers of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into that stage, and most cells are flop arrays behind wide multiplexers (micro-op cache tags, FTQ, micro-op queue, I-cache tags). The path from `satp_i` through the ITLB into the I-cache, the worst before the merge, is not among them. `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. It took 61 minutes (45 in Yosys) with other builds beside it |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
-| `--random 20000 --seed 502 --resolve 60:120 --ready 90` fails its ITLB-miss event check in some sweep builds | the event was high for 2 cycles of a walk of 7 or 8, where the harness expects at least the walk's length less one. In the clean-clone CI run of this release it failed in the `UOC_SETS` 16 and `FTQ_DEPTH` 16 and 64 builds and passed in the other three; the release before failed it in the `UOC_SETS` 64, `FTQ_DEPTH` 16 and `TAGE_TABLES` 4 and 8 builds. Not analysed, listed as a failing run |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
 
