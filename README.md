@@ -142,7 +142,7 @@ high and no mispredict.
 | successor-table hits | result only | 15,206 (bb4_128), 18,474 (bb4_576), 6,617 (succ_chain) | the kernel lines above and `--elf obj/cases/succ_chain.elf --seed 1 --ready 100` |
 | redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 699 of calltree); up to 9 in the random runs, see the known issues. `uoc_hit_itlb_walk` counts 225 hit redirects apart, whose first block waited for a walk (up to 23 cycles) | bb4_128_mispredict line above, calltree, the random lines with `--expect-hit-latency 5`, `--elf obj/cases/uoc_hit_itlb_walk.elf --seed 1 --expect-hit-latency 5` |
 | redirect to first micro-op, I-cache and decoder, line present | 8 cycles | 7 (calltree min and most often) | calltree |
-| micro-op cache hit rate, footprint half the capacity, with the lines it needs when every window is packed six micro-ops to a line | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass, 289 lines); 93.41% and 92.16% with random entry offsets and 8- and 4-instruction blocks (325 lines with three sets over six, and 397 lines); 7.40% on a straight loop of 32-bit instructions with its head at byte 4 of a window (289 lines); 0.00% on RVC-dense windows with fused pairs (266 lines) | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf`, `obj/cases/uoc_half_straight_head4.elf`, `obj/cases/uoc_half_rvc_fused.elf` likewise |
+| micro-op cache hit rate, footprint half the capacity, with the lines it needs when every window is packed six micro-ops to a line | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass, 289 lines); 93.41% and 92.16% with random entry offsets and 8- and 4-instruction blocks (325 lines with three sets over six, and 397 lines, more than the cache has); 7.40% on a straight loop of 32-bit instructions with its head at byte 4 of a window (289 lines); 0.00% on RVC-dense windows with fused pairs (266 lines) | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf`, `obj/cases/uoc_half_straight_head4.elf`, `obj/cases/uoc_half_rvc_fused.elf` likewise |
 | branch MPKI, calltree | result only | 22.2 (39.7 with the bimodal base alone) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | branch MPKI, switch dispatch and function-table calls | result only | 43.1, mostly indirect calls of which half are random | `--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70` |
 | micro-ops per cycle, calltree | result only | 0.98 | calltree |
@@ -198,7 +198,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | micro-op cache hit rate 93.41% and 92.16% on the half-capacity kernels with random entry offsets (target 95%) | sets that the loop overfills, and a footprint of 4-instruction blocks that needs more lines than the cache has while a line holds micro-ops of one window only; listed as failing runs |
 | micro-op cache hit rate 7.40% on `uoc_half_straight_head4` and 0.00% on `uoc_half_rvc_fused` (target 95%) | not analysed. Packed six micro-ops to a line, the two loops need 289 and 266 lines with at most six in a set, so both would fit. Every block of both loops falls through to the next, and a fall-through block after a decoded block is decoded too, so one miss can take the rest of an iteration to the decoder. Listed as failing runs |
 | sustained delivery of 3.27 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.55 on 128 blocks of 8 with gaps, two loops that do not fit the micro-op cache (targets 3.7 and 5.4) | the loops need 577 lines and 257 lines in 32 sets, of which at most 67% and 75% can stay resident, and the micro-op cache streamed 44% and 50% of their blocks. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
-| redirect latency on a micro-op cache hit over 5 cycles in seven runs with `--expect-hit-latency 5`: `--random 20000 --seed 5` (worst 7), `--random 20000 --seed 6 --ready 60 --resolve 2:12` (9), `--random 5000 --seed 7 --interrupts 20 --debug-halts 5` (7), `--random 5000 --seed 8 --reset-at 1500,4000` (7), `--random 5000 --seed 9 --axi-errors 4` (7), `--random 5000 --seed 32 --fill-at-redirect` (6) and `--random 20000 --seed 41 --ready 70 --resolve 8:40` (7) | of the 20 slow hit redirects, 15 reached the decision two to four cycles late, with s0 on time, after an AXI fill to another I-cache set ended in the cycle after the redirect. The other 5, all exception or context redirects, wrote s0 one cycle late because a BTB or indirect-table write went to the bank of the target in the cycle of its lookup. No redirect was excluded for a walk. Every redirect of the delivery and calltree runs takes 5. Listed as failing runs |
+| redirect latency on a micro-op cache hit over 5 cycles in seven runs with `--expect-hit-latency 5`: `--random 20000 --seed 5` (worst 7), `--random 20000 --seed 6 --ready 60 --resolve 2:12` (9), `--random 5000 --seed 7 --interrupts 20 --debug-halts 5` (7), `--random 5000 --seed 8 --reset-at 1500,4000` (7), `--random 5000 --seed 9 --axi-errors 4` (7), `--random 5000 --seed 32 --fill-at-redirect` (6) and `--random 20000 --seed 41 --ready 70 --resolve 8:40` (7) | of the 20 slow hit redirects, 15 reached the decision two to four cycles late, with s0 on time, after an AXI fill to another I-cache set ended in the cycle after the redirect. The other 5, all exception or context redirects, wrote s0 one cycle late, each after a BTB or indirect-table write to the bank of the target in the cycle in which s0 would have written it. No redirect was excluded for a walk. Every redirect of the delivery and calltree runs takes 5. Listed as failing runs |
 | the whole design misses 400 MHz at the slow corner by 4,435.7 ps before placement, with 2,626,954 cells (`make synth`) | the timing of the merged design has not been worked on. The 20 worst endpoints all lie on paths from the tag registers of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into that stage, and most cells are flop arrays behind wide multiplexers (micro-op cache tags, FTQ, micro-op queue, I-cache tags). The path from `satp_i` through the ITLB into the I-cache, the worst before the merge, is not among them. `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. It took 61 minutes (45 in Yosys) with other builds beside it |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
@@ -217,6 +217,7 @@ runs, none of which fails a test:
 | an inclusive redirect at a 32-bit instruction on the last parcel before a page end sets the entry's end one parcel past the block limit | no stage reads that end afterwards, since training uses the recorded redirect |
 | the harness commits a micro-op only after its successor is delivered, does not compare `rvc` and `br` of fetch-fault micro-ops, and does not check `arprot` bit 0 or the L2 TLB request ASID | those fields rest on unit tests and review |
 | stall events 1, 2 and 8 are checked by the harness against windows and bounds, not cycle by cycle | their conditions are not visible at the ports |
+| the harness names the stage that held a slow hit redirect from the cycles of the s0 write, decision and first queue write of its block, and lists what the ports showed in those cycles | that evidence coincides with the delay and is not shown to cause it |
 | the prediction model does not check return-stack contents after a mid-run reset, and a repair followed by a second redirect before any block is written is not compared | a fault there could go unseen |
 | the tagged-table rule that lowers the useful counters when no table can allocate was never reached by a top-level run | it rests on the model's hand-worked test |
 | when the successor write buffer is full, its oldest write takes the bank and the lookup it meets gets no hint | costs at most the bubble that a replay would |
