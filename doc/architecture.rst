@@ -425,14 +425,25 @@ Window address bits 5 and up index the sets, so bit 5 picks an even or an odd
 bank and the two windows that a block touches always sit in different banks.
 Tags and valid bits are flops. A line's tag holds the window address above the
 set index, the ASID, the translated, page-level and global bits, the parcel of
-its first micro-op and the parcel after its last one, and per-parcel masks of
-micro-op starts, parcels that continue into the next one, the LUI or AUIPC
-parcels of fused pairs, and branch ends with their kinds. It also holds the
-I-cache way of the line of the window and, for a window in the second half of
-a line whose last micro-op ends in the next line, the way of that line. The
-I-cache sets follow from the window address. Lines of one window in one set
-form one chain of disjoint parcel ranges, in any ways. A parity bit covers the
-tag.
+its first micro-op, the parcel after its last one and the mask of micro-op
+starts. It also holds the I-cache way of the line of the window and, for a
+window in the second half of a line whose last micro-op ends in the next line,
+the way of that line. The I-cache sets follow from the window address. With
+the valid and used bits a line takes 87 flops. Lines of one window in one set
+form one chain of disjoint parcel ranges, in any ways.
+
+The per-parcel metadata that only the coverage test reads sits in one
+``nfe_ram_1r1w`` register file per bank and way, one row per set of the bank.
+A row holds the mask of parcels that continue into the next one, the mask of
+LUI or AUIPC parcels of fused pairs, and the branch kind of every parcel at
+which a branch ends (``BR_NONE`` elsewhere), 84 bits in all. The lookup reads
+the row of each window with the tag compare, so the coverage stage finds it on
+the register-file output in the next cycle, beside the registered tags. The
+line write fills the row with the tag. The start mask stays in flops because
+the build reads it to decide an append (review finding R19), and the valid bits
+stay in flops because invalidations and fences clear them in one cycle. A
+parity bit covers the tag and another the row, and a lookup treats an error in
+either as a tag parity error.
 
 Micro-op data sits in one ``nfe_ram_1rw`` macro per bank and way, one row per
 set of the bank, holding six micro-ops of 197 bits: everything that
@@ -448,11 +459,11 @@ Pipeline
 ============ ========================================================================
 cycle        work
 ============ ========================================================================
-lookup       tag compare of both windows of the block (``lookup.valid``), ways that
-             a report or a line write touch in the same cycle are ignored; when no
-             block is in the coverage stage or the decision queue, data read of
-             the matching ways
-coverage     tag parity, chain masks, coverage test and cut for the two possible
+lookup       tag compare of both windows of the block (``lookup.valid``) and metadata
+             row read, ways that a report or a line write touch in the same cycle are
+             ignored; when no block is in the coverage stage or the decision queue,
+             data read of the matching ways
+coverage     tag and row parity, chain masks, coverage test and cut for the two possible
              first instructions (the block start, and one parcel later after a
              straddling instruction), per micro-op the way and slot; data read of
              the matching ways when the block is next in line and was not read in
@@ -643,11 +654,18 @@ successor table     4 ways x 4 banks       2 x 128 x 64
 I-cache data        8 ways x 2 halves      64 x 256
 I-cache data parity 8 ways x 2 halves      flops (64 x 8 each)
 UOC data            6 ways x 2 banks       64 x 256, 5 per macro
+UOC line metadata   6 ways x 2 banks       32 x 46 register file, 2 per array
 bimodal             2 slots                128 x 64 register file
 tagged TAGE tables  tables x 2 slots       128 x 64 register file
 indirect table      4 banks                128 x 64
 global history      none                   flops (512)
 =================== ====================== ==========================
+
+At ``UOC_SETS`` 64 each metadata array is 32 rows of 84 bits, which the wrapper
+maps onto two 32 x 46 macros although it holds fewer than 4,096 bits, because
+the instance sets ``MACRO``. At sizes whose bank depth has no macro the
+arrays are built from flops. A read of a row written at the same edge returns
+the old row, which the lookup never uses, because it ignores the written way.
 
 The bimodal base and the tagged tables sit in 1R1W register files behind
 ``nfe_ram_1r1w``, one per slot for the bimodal base and one per table and slot

@@ -318,9 +318,9 @@ Review of the register-file macros and the smaller micro-op cache tag store
 Moving the bimodal base, the tagged tables, the per-parcel line metadata of
 the micro-op cache and the training-only metadata of the FTQ into 1R1W
 register files, and the capacity rule of the micro-op cache, were reviewed
-once. Of these changes only the bimodal base and the tagged tables are built
-so far (``nfe_ram_1r1w``). The other findings name the run that must cover
-them once their part is built.
+once. Of these changes the bimodal base, the tagged tables and the
+micro-op cache metadata are built so far (``nfe_ram_1r1w``). The other
+findings name the run that must cover them once their part is built.
 
 .. list-table::
    :header-rows: 1
@@ -340,9 +340,9 @@ them once their part is built.
      - target missed
      - The instruction-start bits stay in flops with the compare fields. Only
        the bits that the coverage test alone reads move to register files.
-     - not built yet; a micro-op cache bench case and a top-level run in which
-       a block entering a built window mid-chain appends and both blocks hit
-       on the next pass
+     - bench case ``uoc_meta_write_meets_lookup``, in which a block entering
+       a built window mid-chain appends and both blocks hit on the next pass;
+       no top-level run yet
    * - R20
      - An append takes new ways, so a window built by two blocks holds its 8
        micro-ops in three lines. A straight loop of 1,152 32-bit instructions

@@ -923,7 +923,8 @@ names the reported line
 I-cache line report between a UOC lookup and    the decision is a miss
 its decision
 I-cache line report after a hit decision        the hit is delivered, from data read before the report
-UOC line write and a lookup of the same set     the lookup ignores the written way
+UOC line write and a lookup of the same set     the lookup ignores the written way, and the metadata rows it
+                                                reads hold the contents from before the write
 UOC line write and a data read of its macro     the read is done, the write waits
 FENCE.I or SFENCE.VMA and a UOC build           the build is dropped and writes nothing
 predecode correction and a hit decided before   the hit is delivered

@@ -117,6 +117,21 @@ Its ASAP7 benches (``ram_asap7_d128_w56`` with one macro bank and
 ``ram_asap7_d1024_w2_macro`` with eight) are the only benches that build the
 macro branch.
 
+The fourth draw added rows 66 to 77 after the per-parcel line metadata of the
+micro-op cache moved into register files. It was one call that excluded every
+file of the units outside ``rtl/uoc`` and ``nfe_uoc_stream.sv``, with a
+pattern that keeps the new and changed statements of ``nfe_uoc_tags.sv``,
+``nfe_uoc_cover.sv`` and ``nfe_uoc_build.sv``:
+
+.. code-block:: text
+
+   DRAW_MATCH='^rtl/uoc/nfe_uoc_tags\.sv:assign (read_row|write) =|^rtl/uoc/nfe_uoc_cover\.sv:(if \(match_i\[window\]\[way\] && \(\(|tag_error_o\[window\] = 1.b1|cont\[window\] = cont|fint\[window\] = fint|if \(meta_i|bend\[window\]\[p\]  =|bkind\[window\]\[p\] = br)|^rtl/uoc/nfe_uoc_build\.sv:line_meta' \
+     dv/mutants/draw.sh 40 EXCLUDED_FILE...
+
+Its 12 eligible lines were 3 control and 9 datapath lines, so the draw took
+all of them. Rows 69, 76 and 77 did not build and were removed (see Removed
+rows).
+
 Table
 -----
 
@@ -193,6 +208,11 @@ id  status     reason
 41  killed     line gone after the micro-op data read in the lookup cycle, which
                derives the second window's bank from the first in
                ``nfe_uoc_decide``
+69  drawn      does not build, because ``drop_or_term`` removed
+               ``| meta_i[window][way]`` and left its member select ``.bkind[p]``
+               behind
+76  drawn      as row 69, with ``.fint``
+77  drawn      as row 69, with ``.cont``
 === ========== =====================================================================
 
 Row 39 was rewritten before it was removed: when its line changed, its old and

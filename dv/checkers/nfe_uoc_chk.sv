@@ -45,6 +45,7 @@ module nfe_uoc_chk
     input logic t2_valid_i,
     input vaddr_t t2_start_i,
     input logic [1:0][IC_WAY_W-1:0] t2_line_way_i,
+    input logic [1:0][SET_W-1:0] t2_set_i,
     input logic [1:0][WAYS-1:0] t2_use_i,
     input uoc_tag_t [1:0][WAYS-1:0] t2_tag_i,
 
@@ -152,6 +153,34 @@ module nfe_uoc_chk
 
   assert property (@(posedge clk_i) disable iff (rst_i) t2_valid_i |-> !way_mismatch)
   else $error("nfe_uoc: a matching window names another I-cache way than the block's lookup");
+
+  // a line written in the cycle of its lookup read the metadata row from before the write, so the
+  // coverage stage must not use it
+  logic wr_valid_q;
+  logic [SET_W-1:0] wr_set_q;
+  logic [SLOT_W-1:0] wr_way_q;
+  logic stale_use;
+
+  always_ff @(posedge clk_i) begin
+    wr_valid_q <= !rst_i && wr_valid_i && lookup_valid_i;
+    wr_set_q <= wr_set_i;
+    wr_way_q <= wr_way_i;
+  end
+
+  always_comb begin
+    stale_use = 1'b0;
+    for (int w = 0; w < 2; w++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (wr_valid_q && (t2_set_i[w] == wr_set_q) && (SLOT_W'(way) == wr_way_q) &&
+            t2_use_i[w][way]) begin
+          stale_use = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (rst_i) t2_valid_i |-> !stale_use)
+  else $error("nfe_uoc: the coverage stage uses a line written in the cycle of its lookup");
 
   // decisions in lookup order
   ftq_idx_t order_q[$];
@@ -263,6 +292,7 @@ bind nfe_uoc nfe_uoc_chk #(
     .t2_valid_i(u_decide.t2_valid_q),
     .t2_start_i(u_decide.t2_q.start),
     .t2_line_way_i(u_decide.t2_q.line_way),
+    .t2_set_i(u_decide.t2_q.set),
     .t2_use_i(u_decide.t2_use),
     .t2_tag_i(u_decide.t2_tag_q),
     .dq_count_i(u_decide.count_q),

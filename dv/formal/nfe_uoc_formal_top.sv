@@ -109,10 +109,12 @@ module nfe_uoc_formal_top
   assign u_build_if.block_end = build_end;
 
   // the unit without its data macros and stream stage, whose outputs are free inputs here
+  logic lk_read;
   logic [1:0][SET_W-1:0] lk_set;
   way_mask_t [1:0] lk_valid;
   way_mask_t [1:0] lk_kill;
   uoc_tag_t [1:0][WAYS-1:0] lk_tag;
+  uoc_meta_t [1:0][WAYS-1:0] lk_meta;
   logic [SET_W-1:0] bc_set;
   way_mask_t bc_valid;
   way_mask_t bc_used;
@@ -127,6 +129,7 @@ module nfe_uoc_formal_top
   logic [SET_W-1:0] wr_set;
   logic [SLOT_W-1:0] wr_way;
   uoc_tag_t wr_tag;
+  uoc_meta_t wr_meta;
   uoc_line_t wr_data;
   logic [SETS-1:0][WAYS-1:0] tag_valid;
   uoc_tag_t [SETS-1:0][WAYS-1:0] tag_state;
@@ -157,10 +160,12 @@ module nfe_uoc_formal_top
       .rst_i(rst_i),
       .redirect(u_redirect_if.unit),
       .inval(u_inval_if.uoc),
+      .lk_read_i(lk_read),
       .lk_set_i(lk_set),
       .lk_valid_o(lk_valid),
       .lk_kill_o(lk_kill),
       .lk_tag_o(lk_tag),
+      .lk_meta_o(lk_meta),
       .bc_set_i(bc_set),
       .bc_valid_o(bc_valid),
       .bc_used_o(bc_used),
@@ -178,6 +183,7 @@ module nfe_uoc_formal_top
       .wr_set_i(wr_set),
       .wr_way_i(wr_way),
       .wr_tag_i(wr_tag),
+      .wr_meta_i(wr_meta),
       .valid_o(tag_valid),
       .tag_o(tag_state)
   );
@@ -192,10 +198,12 @@ module nfe_uoc_formal_top
       .inval(u_inval_if.uoc),
       .lookup(u_lookup_if.uoc),
       .align(u_align_if.uoc),
+      .lk_read_o(lk_read),
       .lk_set_o(lk_set),
       .lk_valid_i(lk_valid),
       .lk_kill_i(lk_kill),
       .lk_tag_i(lk_tag),
+      .lk_meta_i(lk_meta),
       .wr_valid_i(wr_valid),
       .wr_set_i(wr_set),
       .wr_way_i(wr_way),
@@ -249,6 +257,7 @@ module nfe_uoc_formal_top
       .wr_set_o(wr_set),
       .wr_way_o(wr_way),
       .wr_tag_o(wr_tag),
+      .wr_meta_o(wr_meta),
       .wr_data_o(wr_data),
       .clr_valid_o(clr_valid[4]),
       .clr_set_o(clr_set[4]),

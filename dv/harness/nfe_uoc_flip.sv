@@ -35,6 +35,7 @@ module nfe_uoc_flip
 );
 
   localparam int unsigned TAG_BITS = $bits(uoc_tag_t);
+  localparam int unsigned META_BITS = $bits(uoc_meta_t);
   localparam int unsigned UOP_BITS = $bits(uoc_uop_t);
 
   import "DPI-C" function int unsigned nfe_uoc_parity_flip_count();
@@ -82,9 +83,22 @@ module nfe_uoc_flip
   end
 
   always @(negedge clk_i) begin
-    if (flip_now && flip_tag) begin
+    if (flip_now && flip_tag && (flip_bit < TAG_BITS)) begin
       nfe_uoc.u_tags.tag_q[flip_set][flip_way][flip_bit] =
           !nfe_uoc.u_tags.tag_q[flip_set][flip_way][flip_bit];
+    end
+  end
+
+  // bits past the tag fall in the line's metadata row
+  for (genvar bank = 0; bank < 2; bank++) begin : g_meta_bank
+    for (genvar way = 0; way < UOC_WAYS; way++) begin : g_way
+      always @(negedge clk_i) begin
+        if (flip_now && flip_tag && (flip_bit >= TAG_BITS) && (flip_set % 2 == bank) &&
+            (flip_way == way)) begin
+          nfe_uoc.u_tags.g_meta_bank[bank].g_way[way].u_meta.g_flops.mem[flip_set/2][flip_bit-TAG_BITS] =
+              !nfe_uoc.u_tags.g_meta_bank[bank].g_way[way].u_meta.g_flops.mem[flip_set/2][flip_bit-TAG_BITS];
+        end
+      end
     end
   end
 
@@ -111,7 +125,7 @@ module nfe_uoc_flip
       end
       flip_tag  = ($urandom % 3) == 0;
       flip_slot = $urandom % LINE_UOPS;
-      flip_bit  = flip_tag ? $urandom % TAG_BITS : $urandom % UOP_BITS;
+      flip_bit  = flip_tag ? $urandom % (TAG_BITS + META_BITS) : $urandom % UOP_BITS;
       if (flip_tag) flip_now = !tag_bad[flip_set][flip_way];
       else flip_now = !slot_bad[flip_set][flip_way][flip_slot];
       if (flip_now) begin

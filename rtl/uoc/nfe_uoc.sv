@@ -26,10 +26,12 @@ module nfe_uoc
   typedef logic [WAYS-1:0] way_mask_t;
 
   // tags
+  logic lk_read;
   logic [1:0][SET_W-1:0] lk_set;
   way_mask_t [1:0] lk_valid;
   way_mask_t [1:0] lk_kill;
   uoc_tag_t [1:0][WAYS-1:0] lk_tag;
+  uoc_meta_t [1:0][WAYS-1:0] lk_meta;
   logic [SET_W-1:0] bc_set;
   way_mask_t bc_valid;
   way_mask_t bc_used;
@@ -47,6 +49,7 @@ module nfe_uoc
   logic [SET_W-1:0] wr_set;
   logic [SLOT_W-1:0] wr_way;
   uoc_tag_t wr_tag;
+  uoc_meta_t wr_meta;
   uoc_line_t wr_data;
   logic [UOC_SETS-1:0][WAYS-1:0] tag_valid;
   uoc_tag_t [UOC_SETS-1:0][WAYS-1:0] tag_state;
@@ -60,10 +63,12 @@ module nfe_uoc
       .rst_i(rst_i),
       .redirect(redirect),
       .inval(inval),
+      .lk_read_i(lk_read),
       .lk_set_i(lk_set),
       .lk_valid_o(lk_valid),
       .lk_kill_o(lk_kill),
       .lk_tag_o(lk_tag),
+      .lk_meta_o(lk_meta),
       .bc_set_i(bc_set),
       .bc_valid_o(bc_valid),
       .bc_used_o(bc_used),
@@ -81,6 +86,7 @@ module nfe_uoc
       .wr_set_i(wr_set),
       .wr_way_i(wr_way),
       .wr_tag_i(wr_tag),
+      .wr_meta_i(wr_meta),
       .valid_o(tag_valid),
       .tag_o(tag_state)
   );
@@ -116,10 +122,12 @@ module nfe_uoc
       .inval(inval),
       .lookup(lookup),
       .align(align),
+      .lk_read_o(lk_read),
       .lk_set_o(lk_set),
       .lk_valid_i(lk_valid),
       .lk_kill_i(lk_kill),
       .lk_tag_i(lk_tag),
+      .lk_meta_i(lk_meta),
       .wr_valid_i(wr_valid),
       .wr_set_i(wr_set),
       .wr_way_i(wr_way),
@@ -200,6 +208,7 @@ module nfe_uoc
       .wr_set_o(wr_set),
       .wr_way_o(wr_way),
       .wr_tag_o(wr_tag),
+      .wr_meta_o(wr_meta),
       .wr_data_o(wr_data),
       .clr_valid_o(clr_valid[4]),
       .clr_set_o(clr_set[4]),

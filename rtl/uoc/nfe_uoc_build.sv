@@ -29,6 +29,7 @@ module nfe_uoc_build
     output logic [SET_W-1:0] wr_set_o,
     output logic [SLOT_W-1:0] wr_way_o,
     output uoc_tag_t wr_tag_o,
+    output uoc_meta_t wr_meta_o,
     output uoc_line_t wr_data_o,
     output logic clr_valid_o,
     output logic [SET_W-1:0] clr_set_o,
@@ -337,6 +338,7 @@ module nfe_uoc_build
   // line contents
   logic [BLOCK_UOP_W-1:0] line_count;
   uoc_tag_t line_tag;
+  uoc_meta_t line_meta;
   uoc_line_t line_data;
 
   always_comb begin
@@ -347,6 +349,7 @@ module nfe_uoc_build
 
   always_comb begin
     line_tag = '0;
+    line_meta = '0;
     line_data = '0;
     line_tag.vtag = window[WIN_W-1:4];
     line_tag.asid = wrec_q.asid;
@@ -368,23 +371,21 @@ module nfe_uoc_build
         line_tag.next = stop_at;
         for (int p = 0; p < WIN_PARCELS; p++) begin
           if ((NEXT_W'(p) >= NEXT_W'(at)) && (NEXT_W'(p) + NEXT_W'(1) < stop_at))
-            line_tag.cont[p] = 1'b1;
+            line_meta.cont[p] = 1'b1;
         end
         if (held.uop.fused) begin
-          line_tag.fint[at] = 1'b1;
-          line_tag.fint[at+OFF_W'(1)] = 1'b1;
+          line_meta.fint[at] = 1'b1;
+          line_meta.fint[at+OFF_W'(1)] = 1'b1;
         end
-        if (held.uop.br != BR_NONE) begin
-          line_tag.bend[stop_at-NEXT_W'(1)]  = 1'b1;
-          line_tag.bkind[stop_at-NEXT_W'(1)] = held.uop.br;
-        end
+        line_meta.bkind[stop_at-NEXT_W'(1)] = held.uop.br;
         if (!part_q && wrec_q.start[5] && (stop_at > NEXT_W'(WIN_PARCELS))) begin
           line_tag.has_b = 1'b1;
           line_tag.way_b = wrec_q.line_way[1];
         end
       end
     end
-    line_tag = tag_seal(line_tag);
+    line_tag  = tag_seal(line_tag);
+    line_meta = meta_seal(line_meta);
   end
 
   // victim: an unlocked way outside the chain being appended, invalid ones first, and never a
@@ -453,6 +454,7 @@ module nfe_uoc_build
   assign wr_set_o = set;
   assign wr_way_o = SLOT_W'(victim);
   assign wr_tag_o = line_tag;
+  assign wr_meta_o = line_meta;
   assign wr_data_o = line_data;
 
   // a valid victim takes the rest of its own chain with it, so no chain keeps a hole

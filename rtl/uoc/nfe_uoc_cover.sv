@@ -10,8 +10,9 @@ module nfe_uoc_cover
     input br_kind_e kind_i,
     input logic [1:0][WAYS-1:0] match_i,
     input uoc_tag_t [1:0][WAYS-1:0] tag_i,
+    input uoc_meta_t [1:0][WAYS-1:0] meta_i,
 
-    // windows whose matching lines fail tag parity
+    // windows whose matching lines fail tag or metadata parity
     output logic [1:0] tag_error_o,
     output logic [1:0][WAYS-1:0] use_o,
 
@@ -39,7 +40,9 @@ module nfe_uoc_cover
     for (int window = 0; window < 2; window++) begin
       tag_error_o[window] = 1'b0;
       for (int way = 0; way < WAYS; way++) begin
-        if (match_i[window][way] && (^tag_i[window][way])) tag_error_o[window] = 1'b1;
+        if (match_i[window][way] && ((^tag_i[window][way]) || (^meta_i[window][way]))) begin
+          tag_error_o[window] = 1'b1;
+        end
       end
       use_o[window] = tag_error_o[window] ? '0 : match_i[window];
     end
@@ -69,13 +72,13 @@ module nfe_uoc_cover
               held[window][p] = 1'b1;
             end
           end
-          cont[window] = cont[window] | tag_i[window][way].cont;
-          fint[window] = fint[window] | tag_i[window][way].fint;
-          bend[window] = bend[window] | tag_i[window][way].bend;
+          cont[window] = cont[window] | meta_i[window][way].cont;
+          fint[window] = fint[window] | meta_i[window][way].fint;
           if (tag_i[window][way].next > next[window]) next[window] = tag_i[window][way].next;
           for (int p = 0; p <= WIN_PARCELS; p++) begin
-            if (tag_i[window][way].bend[p]) begin
-              bkind[window][p] = br_kind_e'(bkind[window][p] | tag_i[window][way].bkind[p]);
+            if (meta_i[window][way].bkind[p] != BR_NONE) begin
+              bend[window][p]  = 1'b1;
+              bkind[window][p] = br_kind_e'(bkind[window][p] | meta_i[window][way].bkind[p]);
             end
           end
           below = '0;

@@ -13,11 +13,13 @@ module nfe_uoc_decide
     nfe_uoc_lookup_if.uoc lookup,
     nfe_uoc_align_if.uoc align,
 
-    // tag reads
+    // tag reads, and the metadata rows by bank one cycle later
+    output logic lk_read_o,
     output logic [1:0][SET_W-1:0] lk_set_o,
     input logic [1:0][WAYS-1:0] lk_valid_i,
     input logic [1:0][WAYS-1:0] lk_kill_i,
     input uoc_tag_t [1:0][WAYS-1:0] lk_tag_i,
+    input uoc_meta_t [1:0][WAYS-1:0] lk_meta_i,
 
     // line write of this cycle, which no compare may hit
     input logic wr_valid_i,
@@ -114,6 +116,7 @@ module nfe_uoc_decide
   assign window[0] = lookup.start[VA_W-1:5];
   assign window[1] = window[0] + WIN_W'(1);
   assign reach_second = ({1'b0, lookup.start[4:1]} + 5'(lookup.pred.end_off)) >= 5'd16;
+  assign lk_read_o = lookup.valid;
 
   for (genvar w = 0; w < 2; w++) begin : g_window
     assign lk_set_o[w] = window[w][SET_W-1:0];
@@ -191,6 +194,12 @@ module nfe_uoc_decide
   logic [1:0][BLOCK_UOP_W-1:0] t2_count;
   uoc_pick_t [1:0][BLOCK_UOPS-1:0] t2_pick;
   entry_t t2_entry;
+  uoc_meta_t [1:0][WAYS-1:0] t2_meta;
+
+  // the metadata rows were read with the tags, each window from the bank of its set
+  for (genvar w = 0; w < 2; w++) begin : g_meta
+    assign t2_meta[w] = lk_meta_i[t2_q.set[w][0]];
+  end
 
   nfe_uoc_cover #(
       .WAYS(WAYS)
@@ -201,6 +210,7 @@ module nfe_uoc_decide
       .kind_i(t2_kind_q),
       .match_i(t2_match_q),
       .tag_i(t2_tag_q),
+      .meta_i(t2_meta),
       .tag_error_o(t2_tag_error),
       .use_o(t2_use),
       .hit_o(t2_hit),

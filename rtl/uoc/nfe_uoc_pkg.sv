@@ -23,7 +23,7 @@ package nfe_uoc_pkg;
   typedef logic [WIN_W-1:0] win_t;
   typedef logic [UOC_WAYS-1:0] ways_t;
 
-  // tag of one line, valid bit held apart
+  // tag of one line in flops, valid bit held apart
   typedef struct packed {
     logic [VTAG_W-1:0] vtag;
     logic [ASID_W-1:0] asid;
@@ -33,15 +33,20 @@ package nfe_uoc_pkg;
     logic [OFF_W-1:0] first;
     logic [NEXT_W-1:0] next;
     logic [WIN_PARCELS-1:0] starts;
-    logic [WIN_PARCELS-1:0] cont;
-    logic [WIN_PARCELS-1:0] fint;
-    logic [WIN_PARCELS:0] bend;
-    br_kind_e [WIN_PARCELS:0] bkind;
     logic [IC_WAY_W-1:0] way_a;
     logic has_b;
     logic [IC_WAY_W-1:0] way_b;
     logic parity;
   } uoc_tag_t;
+
+  // per-parcel metadata of one line, in a register file read by the lookup; a branch ends at
+  // every parcel whose kind is not BR_NONE
+  typedef struct packed {
+    logic [WIN_PARCELS-1:0] cont;
+    logic [WIN_PARCELS-1:0] fint;
+    br_kind_e [WIN_PARCELS:0] bkind;
+    logic parity;
+  } uoc_meta_t;
 
   // stored micro-op; pc, offset, ftq index and prediction come from the block
   typedef struct packed {
@@ -131,6 +136,14 @@ package nfe_uoc_pkg;
   function automatic uoc_tag_t tag_seal(uoc_tag_t tag);
     uoc_tag_t sealed;
     sealed = tag;
+    sealed.parity = 1'b0;
+    sealed.parity = ^sealed;
+    return sealed;
+  endfunction
+
+  function automatic uoc_meta_t meta_seal(uoc_meta_t meta);
+    uoc_meta_t sealed;
+    sealed = meta;
     sealed.parity = 1'b0;
     sealed.parity = ^sealed;
     return sealed;

@@ -13,10 +13,14 @@ module nfe_uoc_tags
     nfe_inval_if.uoc inval,
 
     // lookup read of the two windows of a block
+    input logic lk_read_i,
     input logic [1:0][SET_W-1:0] lk_set_i,
     output logic [1:0][WAYS-1:0] lk_valid_o,
     output logic [1:0][WAYS-1:0] lk_kill_o,
     output uoc_tag_t [1:0][WAYS-1:0] lk_tag_o,
+
+    // metadata rows of the last lookup read, by bank
+    output uoc_meta_t [1:0][WAYS-1:0] lk_meta_o,
 
     // build read of one set
     input logic [SET_W-1:0] bc_set_i,
@@ -42,6 +46,7 @@ module nfe_uoc_tags
     input logic [SET_W-1:0] wr_set_i,
     input logic [SLOT_W-1:0] wr_way_i,
     input uoc_tag_t wr_tag_i,
+    input uoc_meta_t wr_meta_i,
 
     // state for the bound checker
     output logic [SETS-1:0][WAYS-1:0] valid_o,
@@ -167,6 +172,44 @@ module nfe_uoc_tags
   assign bc_valid_o = valid_q[bc_set_i];
   assign bc_used_o = used_q[bc_set_i];
   assign bc_tag_o = tag_q[bc_set_i];
+
+  // per-parcel metadata, one register file per bank and way
+  localparam int unsigned META_ROWS = SETS / 2;
+  localparam int unsigned META_ROW_W = $clog2(META_ROWS);
+  localparam int unsigned META_W = $bits(uoc_meta_t);
+
+  // depths without a register-file macro stay in flops
+  localparam bit META_MACRO = (META_ROWS == 32) || (META_ROWS == 64) || (META_ROWS % 128 == 0);
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_meta_bank
+    logic [META_ROW_W-1:0] read_row;
+
+    assign read_row = (lk_set_i[0][0] == bank[0]) ? lk_set_i[0][SET_W-1:1] : lk_set_i[1][SET_W-1:1];
+
+    for (genvar way = 0; way < WAYS; way++) begin : g_way
+      logic write;
+      logic [META_W-1:0] row_out;
+
+      assign write = wr_valid_i && (wr_set_i[0] == bank[0]) && (wr_way_i == SLOT_W'(way));
+
+      nfe_ram_1r1w #(
+          .DEPTH(META_ROWS),
+          .WIDTH(META_W),
+          .MACRO(META_MACRO)
+      ) u_meta (
+          .clk_i  (clk_i),
+          .re_i   (lk_read_i),
+          .raddr_i(read_row),
+          .rdata_o(row_out),
+          .we_i   (write),
+          .waddr_i(wr_set_i[SET_W-1:1]),
+          .wdata_i(wr_meta_i),
+          .wmask_i({META_W{1'b1}})
+      );
+
+      assign lk_meta_o[bank][way] = row_out;
+    end
+  end
 
   assign valid_o = valid_q;
   assign tag_o = tag_q;

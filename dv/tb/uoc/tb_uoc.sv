@@ -851,7 +851,11 @@ module tb_uoc
         next_block(pending);
         pending_valid = 1;
       end
-      if (pending_valid && lines_ready(pending)) begin
+      if (pending_valid && lookup_with_write && !(dut.wr_valid && (dut.wr_set == write_set_of(pending)))) begin
+        // held for a line write of its own set
+      end else if (pending_valid && lines_ready(pending)) begin
+        if (lookup_with_write) lookup_at_write = 1;
+        lookup_with_write = 0;
         drive_lookup(pending);
         issued.push_back(pending);
         pending_valid = 0;
@@ -864,6 +868,12 @@ module tb_uoc
     end
 
     #1;
+
+    // the held lookup must still meet the write once the inputs have settled
+    if (lookup_at_write) begin
+      lookup_at_write = 0;
+      if (dut.wr_valid && (dut.wr_set == dut.lk_set[0])) write_meetings++;
+    end
 
     // decisions
     if (!rst && !r_valid && align_if.dec_valid) begin
@@ -1018,14 +1028,40 @@ module tb_uoc
     w = below(6);
     if (!dut.u_tags.valid_q[s][w]) return;
     flips++;
-    if (below(2) == 0) begin
+    if (below(4) == 0) begin
       int unsigned bit_index;
       bit_index = below($bits(nfe_uoc_pkg::uoc_tag_t));
       dut.u_tags.tag_q[s][w][bit_index] = !dut.u_tags.tag_q[s][w][bit_index];
+    end else if (below(3) == 0) begin
+      flip_meta(s, w, below($bits(nfe_uoc_pkg::uoc_meta_t)));
     end else begin
       int unsigned bit_index;
       bit_index = below(nfe_uoc_pkg::LINE_BITS);
       flip_data(s, w, bit_index);
+    end
+  endtask
+
+  task automatic flip_meta(int unsigned s, int unsigned w, int unsigned bit_index);
+    int unsigned row;
+    row = s / 2;
+    if (s % 2 == 0) begin
+      case (w)
+        0: dut.u_tags.g_meta_bank[0].g_way[0].u_meta.g_flops.mem[row][bit_index] ^= 1'b1;
+        1: dut.u_tags.g_meta_bank[0].g_way[1].u_meta.g_flops.mem[row][bit_index] ^= 1'b1;
+        2: dut.u_tags.g_meta_bank[0].g_way[2].u_meta.g_flops.mem[row][bit_index] ^= 1'b1;
+        3: dut.u_tags.g_meta_bank[0].g_way[3].u_meta.g_flops.mem[row][bit_index] ^= 1'b1;
+        4: dut.u_tags.g_meta_bank[0].g_way[4].u_meta.g_flops.mem[row][bit_index] ^= 1'b1;
+        default: dut.u_tags.g_meta_bank[0].g_way[5].u_meta.g_flops.mem[row][bit_index] ^= 1'b1;
+      endcase
+    end else begin
+      case (w)
+        0: dut.u_tags.g_meta_bank[1].g_way[0].u_meta.g_flops.mem[row][bit_index] ^= 1'b1;
+        1: dut.u_tags.g_meta_bank[1].g_way[1].u_meta.g_flops.mem[row][bit_index] ^= 1'b1;
+        2: dut.u_tags.g_meta_bank[1].g_way[2].u_meta.g_flops.mem[row][bit_index] ^= 1'b1;
+        3: dut.u_tags.g_meta_bank[1].g_way[3].u_meta.g_flops.mem[row][bit_index] ^= 1'b1;
+        4: dut.u_tags.g_meta_bank[1].g_way[4].u_meta.g_flops.mem[row][bit_index] ^= 1'b1;
+        default: dut.u_tags.g_meta_bank[1].g_way[5].u_meta.g_flops.mem[row][bit_index] ^= 1'b1;
+      endcase
     end
   endtask
 
@@ -1067,6 +1103,13 @@ module tb_uoc
   bit scenario_done;
   step_t script[$];
   bit report_with_lookup;
+  bit lookup_with_write;
+  bit lookup_at_write;
+  int unsigned write_meetings;
+
+  function automatic logic [$clog2(UOC_SETS)-1:0] write_set_of(block_t b);
+    return ($clog2(UOC_SETS))'(b.start >> 5);
+  endfunction
   int unsigned dec_delay;
   int unsigned dec_wait;
   longint unsigned checks;
@@ -1259,6 +1302,23 @@ module tb_uoc
         tick(40);
         run_block(64'h1f00, 15, 2);
       end
+      "uoc_meta_write_meets_lookup": begin
+        // a chain of 1f10 is replaced by the chain of 1f00, and a lookup of 1f10 reads the
+        // metadata rows of set 1f00 in the cycle of the first replacing write
+        run_block(64'h1f10, 7, 2);
+        run_block(64'h1f10, 7, 1);
+        force_redirect = 1;
+        tick(1);
+        script.push_back('{64'h1f00, 15, 2});
+        for (int i = 0; i < 20 && (script.size() > 0 || pending_valid); i++) tick(1);
+        lookup_with_write = 1;
+        script.push_back('{64'h1f10, 7, 0});
+        tick(60);
+        if (write_meetings != 1) fail("the lookup of 1f10 did not meet a line write of its set");
+        run_block(64'h1f10, 7, 1);
+        run_block(64'h1f00, 15, 1);
+        run_block(64'h1f08, 3, 1);
+      end
       "uoc_replace_round_robin": begin
         // every new window hits and every old one misses, as no way was taken twice
         replace_fill_twice();
@@ -1325,7 +1385,7 @@ module tb_uoc
             dut.wr_tag.first,
             dut.wr_tag.next,
             dut.wr_tag.starts,
-            dut.wr_tag.cont,
+            dut.wr_meta.cont,
             dut.clr_valid[4],
             dut.clr_ways[4],
             dut.wr_data[0].instr
@@ -1361,6 +1421,9 @@ module tb_uoc
     directed = 0;
     scenario_done = 0;
     report_with_lookup = 0;
+    lookup_with_write = 0;
+    lookup_at_write = 0;
+    write_meetings = 0;
     dec_delay = 0;
     dec_wait = 0;
     checks = 0;

@@ -208,7 +208,7 @@ runs, none of which fails a test:
 | the tagged-table rule that lowers the useful counters when no table can allocate was never reached by a top-level run | it rests on the model's hand-worked test |
 | when the successor write buffer is full, its oldest write takes the bank and the lookup it meets gets no hint | costs at most the bubble that a replay would |
 | the micro-op cache misses by design on a straddling instruction whose tail lies beyond its own block's line, on a fall-through boundary between a LUI or AUIPC and its ADDI, and on a decoded block that arrives while the build buffer is still writing | lower hit rate |
-| the micro-op cache tags are about 71,000 flops, and at `UOC_SETS` 64 half of each 64-row data macro is unused | area |
+| the micro-op cache tags are about 33,000 flops (87 a line), and at `UOC_SETS` 64 half of each 64-row data macro is unused | area |
 | the I-cache data check bits are 8,192 flops, and a tag parity error clears one way per cycle | area, and a re-read per way on a multi-way error |
 | Spike turns an NA4 write into NAPOT at 4 KiB granularity, so no harness run shows the design an NA4 entry | the NA4-reads-as-OFF rule rests on the directed PMP bench |
 | after a fault micro-op, no directed test shows that a younger block already decided as a hit stays out of the queue | the hold in `nfe_align` rests on random programs with illegal instructions |
