@@ -333,7 +333,7 @@ builds start first.
 Results
 -------
 
-The table holds 60 rows, 31 of control and 29 of datapath lines.
+The table holds 69 rows, 34 of control and 35 of datapath lines.
 
 ======= ======= ====== ======== ========== ========
 unit    control data   killed   equivalent waived
@@ -344,9 +344,14 @@ ctrl    4       2      5        0          1
 decode  4       9      13       0          0
 fetch   5       3      8        0          0
 ftq     1       0      1        0          0
-uoc     6       4      9        1          0
-total   31      29     55       3          2
+uoc     9       10     18       1          0
+total   34      35     64       3          2
 ======= ======= ====== ======== ========== ========
+
+Rows 66 to 75 are killed by ``tb-uoc TB_UOC_SETS=16 TB_UOC_SEEDS=1``, except
+row 72, which hides tag and metadata parity errors. The bench makes few flips,
+and the harness with ``--uoc-parity-flips 50`` on ``sw/bb8.elf`` (seed 2)
+kills it.
 
 The first full run of the table took 44 minutes 28 seconds with
 ``MUTANT_JOBS=3`` and ``MUTANT_THREADS=2`` on a shared machine. Rows 33, 48
