@@ -129,6 +129,21 @@ other file of the units and kept only those lines:
 None of them is eligible. They are declarations, field copies without an
 operator, the packing functions and the connections of the register file.
 
+The fourth draw added rows 66 to 77 after the per-parcel line metadata of the
+micro-op cache moved into register files. It was one call that excluded every
+file of the units outside ``rtl/uoc`` and ``nfe_uoc_stream.sv``, with a
+pattern that keeps the new and changed statements of ``nfe_uoc_tags.sv``,
+``nfe_uoc_cover.sv`` and ``nfe_uoc_build.sv``:
+
+.. code-block:: text
+
+   DRAW_MATCH='^rtl/uoc/nfe_uoc_tags\.sv:assign (read_row|write) =|^rtl/uoc/nfe_uoc_cover\.sv:(if \(match_i\[window\]\[way\] && \(\(|tag_error_o\[window\] = 1.b1|cont\[window\] = cont|fint\[window\] = fint|if \(meta_i|bend\[window\]\[p\]  =|bkind\[window\]\[p\] = br)|^rtl/uoc/nfe_uoc_build\.sv:line_meta' \
+     dv/mutants/draw.sh 40 EXCLUDED_FILE...
+
+Its 12 eligible lines were 3 control and 9 datapath lines, so the draw took
+all of them. Rows 69, 76 and 77 did not build and were removed (see Removed
+rows).
+
 Table
 -----
 
@@ -205,6 +220,11 @@ id  status     reason
 41  killed     line gone after the micro-op data read in the lookup cycle, which
                derives the second window's bank from the first in
                ``nfe_uoc_decide``
+69  drawn      does not build, because ``drop_or_term`` removed
+               ``| meta_i[window][way]`` and left its member select ``.bkind[p]``
+               behind
+76  drawn      as row 69, with ``.fint``
+77  drawn      as row 69, with ``.cont``
 === ========== =====================================================================
 
 Row 39 was rewritten before it was removed: when its line changed, its old and
@@ -325,7 +345,7 @@ builds start first.
 Results
 -------
 
-The table holds 60 rows, 31 of control and 29 of datapath lines.
+The table holds 69 rows, 34 of control and 35 of datapath lines.
 
 ======= ======= ====== ======== ========== ========
 unit    control data   killed   equivalent waived
@@ -336,9 +356,14 @@ ctrl    4       2      5        0          1
 decode  4       9      13       0          0
 fetch   5       3      8        0          0
 ftq     1       0      1        0          0
-uoc     6       4      9        1          0
-total   31      29     55       3          2
+uoc     9       10     18       1          0
+total   34      35     64       3          2
 ======= ======= ====== ======== ========== ========
+
+Rows 66 to 75 are killed by ``tb-uoc TB_UOC_SETS=16 TB_UOC_SEEDS=1``, except
+row 72, which hides tag and metadata parity errors. The bench makes few flips,
+and the harness with ``--uoc-parity-flips 50`` on ``sw/bb8.elf`` (seed 2)
+kills it.
 
 The first full run of the table took 44 minutes 28 seconds with
 ``MUTANT_JOBS=3`` and ``MUTANT_THREADS=2`` on a shared machine. Rows 33, 48
