@@ -90,14 +90,15 @@ proof (540 s in `make formal`) and of a mutant's test run (`MUTANT_TIMEOUT`,
 proof).
 
 `.ci/run` on a clean clone of this release with an empty HOME, on the 8-core
-machine with nothing else running, took 14.8 minutes (887 s) and ended with
-227 passed, 0 failed. The proofs, lint and elaboration took 1.1 minutes, and
-the parallel build ended at minute 5.4. Coverage ended at minute 11.0, the
-mutant table at 13.4 (55 killed, 3 proved equivalent, the 2 waived rows
-surviving, 0 not run), `make test` at 13.6 and the sweeps at 14.8. The
-longest proof of `make formal` took 45 s, the longest harness run 125 s, the
-longest unit bench 459 s (`tb-uoc`) and the longest mutant row 204 s (the
-miter of row 33).
+machine with a synthesis of the whole design running beside it, took 22.1
+minutes (1,329 s) and ended with 242 passed, 0 failed. The proofs, lint and
+elaboration took 1.7 minutes, and the parallel build ended at minute 8.6.
+Coverage ended at minute 18.8, the mutant table at 19.3 (64 killed, 3 proved
+equivalent, the 2 waived rows surviving, 0 not run), `make test` at 21.8 and
+the sweeps at 22.2. The longest proof of `make formal` took 65 s, the longest
+harness run 237 s, the longest unit bench 789 s (`tb-ftq`) and the longest
+mutant row 251 s (the miter of row 33). The release before took 14.8 minutes on the same machine with
+nothing else running.
 
 | command | what it does |
 | --- | --- |
