@@ -151,26 +151,27 @@ high and no mispredict.
 | lookups replayed by a BTB or indirect-table write | result only | 3 in 149 cycles with such a write (uoc_half), 35 in 794 (calltree), where 207 further lookups read a bimodal or tagged row in the cycle of its write | same lines |
 | block-start traps, exception and interrupt redirects at offset 0 with training caught up | result only | 443, 463 and 448 of 480 traps (`trap_block_starts`), of which the next entry's training step wrote an array in 258, 258 and 265, and 63 of 98 redirects at offset 0 (`exception_interrupt_block_start`) | `--elf obj/cases/trap_block_starts.elf --seed 1 --ready 100 --resolve 2:12 --expect-block-start-traps 350` and the two lines after it, `--elf obj/cases/exception_interrupt_block_start.elf --seed 9 --ready 100 --resolve 2:12 --interrupts 40 --debug-halts 10 --expect-block-start-traps 40` |
 | line and branch coverage of the RTL | 90% | 98.0% of lines and 96.7% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
-| synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -4,435.7 ps, 2,626,954 cells, 462,803 um2, 142 macros, 221,981 flop bits; before the bimodal base and the tagged tables moved into register files, -4,791.7 ps, 2,733,503 cells, 490,048 um2, 176 macros, 238,378 flop bits. Both worst paths run from a tag register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into the decision stage's way-clear register | `make synth` |
+| synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -4,688.1 ps, 2,110,691 cells, 401,948 um2, 174 macros, 151,661 flop bits. Before the FTQ training metadata and the micro-op cache line metadata moved into register files, -4,435.7 ps, 2,626,954 cells, 462,803 um2, 142 macros, 221,981 flop bits, and before the bimodal base and the tagged tables did, -4,791.7 ps, 2,733,503 cells, 490,048 um2, 176 macros, 238,378 flop bits. All three worst paths run from a register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into the decision stage's way-clear register | `make synth` |
 | synthesis before the micro-op cache and the tagged tables were merged | no negative slack | worst setup slack -340.3 ps (from `satp_i` through the ITLB match into the I-cache PLRU state), 1,053,512 cells, 171,343 um2, 32 macros | `make synth` of an earlier release |
 
 `make synth` also prints cells, area, flop bits and macros per unit. The
-figures before and after the bimodal base and the tagged tables moved into
-register files:
+figures before the bimodal base and the tagged tables moved into register
+files, after that move, and after the FTQ training metadata and the micro-op
+cache line metadata moved too:
 
 | unit | cells | area (um2) | flop bits | macros |
 | --- | --- | --- | --- | --- |
-| `u_uoc` | 1,287,674 / 1,287,776 | 237,100 / 237,073 | 87,008 / 87,008 | 60 / 60 |
-| `u_ftq` | 413,725 / 413,762 | 51,702 / 51,711 | 55,235 / 55,235 | 0 / 0 |
-| `u_uopq` | 346,123 / 338,654 | 40,454 / 39,037 | 17,304 / 17,304 | 0 / 0 |
-| `u_icache` | 317,077 / 317,017 | 62,308 / 62,316 | 31,042 / 31,042 | 16 / 16 |
-| `u_bpu` | 239,288 / 141,356 | 82,255 / 56,605 | 35,786 / 19,389 | 100 / 66 |
-| `u_decode` | 39,152 / 38,211 | 4,548 / 4,426 | 2,536 / 2,536 | 0 / 0 |
-| `u_align` | 32,468 / 32,351 | 3,688 / 3,649 | 1,574 / 1,574 | 0 / 0 |
-| `u_itlb` | 30,494 / 30,324 | 4,251 / 4,246 | 3,652 / 3,652 | 0 / 0 |
-| `u_decode_skid` | 16,414 / 16,414 | 2,326 / 2,326 | 2,896 / 2,896 | 0 / 0 |
-| `u_ctrl` | 9,401 / 9,402 | 1,252 / 1,252 | 1,345 / 1,345 | 0 / 0 |
-| top level | 1,687 / 1,687 | 164 / 164 | 0 / 0 | 0 / 0 |
+| `u_uoc` | 1,287,674 / 1,287,776 / 941,538 | 237,100 / 237,073 / 197,558 | 87,008 / 87,008 / 47,408 | 60 / 60 / 84 |
+| `u_ftq` | 413,725 / 413,762 / 242,179 | 51,702 / 51,711 / 30,265 | 55,235 / 55,235 / 24,515 | 0 / 0 / 8 |
+| `u_uopq` | 346,123 / 338,654 / 338,654 | 40,454 / 39,037 / 39,045 | 17,304 / 17,304 / 17,304 | 0 / 0 / 0 |
+| `u_icache` | 317,077 / 317,017 / 317,600 | 62,308 / 62,316 / 62,323 | 31,042 / 31,042 / 31,042 | 16 / 16 / 16 |
+| `u_bpu` | 239,288 / 141,356 / 141,251 | 82,255 / 56,605 / 56,599 | 35,786 / 19,389 / 19,389 | 100 / 66 / 66 |
+| `u_decode` | 39,152 / 38,211 / 38,181 | 4,548 / 4,426 / 4,422 | 2,536 / 2,536 / 2,536 | 0 / 0 / 0 |
+| `u_align` | 32,468 / 32,351 / 33,620 | 3,688 / 3,649 / 3,770 | 1,574 / 1,574 / 1,574 | 0 / 0 / 0 |
+| `u_itlb` | 30,494 / 30,324 / 30,165 | 4,251 / 4,246 / 4,225 | 3,652 / 3,652 / 3,652 | 0 / 0 / 0 |
+| `u_decode_skid` | 16,414 / 16,414 / 16,414 | 2,326 / 2,326 / 2,326 | 2,896 / 2,896 / 2,896 | 0 / 0 / 0 |
+| `u_ctrl` | 9,401 / 9,402 / 9,402 | 1,252 / 1,252 / 1,252 | 1,345 / 1,345 / 1,345 | 0 / 0 / 0 |
+| top level | 1,687 / 1,687 / 1,687 | 164 / 164 / 164 | 0 / 0 / 0 | 0 / 0 / 0 |
 
 Prediction bubbles are counted by the harness from the observation points:
 the cycles without an s0 write between a taken block's s0 write and the s0
@@ -215,7 +216,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | micro-op cache hit rate 7.40% on `uoc_half_straight_head4` and 0.00% on `uoc_half_rvc_fused` (target 95%) | not analysed. Packed six micro-ops to a line, the two loops need 289 and 266 lines with at most six in a set, so both would fit. Every block of both loops falls through to the next, and a fall-through block after a decoded block is decoded too, so one miss can take the rest of an iteration to the decoder. Listed as failing runs |
 | sustained delivery of 3.27 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.55 on 128 blocks of 8 with gaps, two loops that do not fit the micro-op cache (targets 3.7 and 5.4) | the loops need 577 lines and 257 lines in 32 sets, of which at most 67% and 75% can stay resident, and the micro-op cache streamed 44% and 50% of their blocks. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
 | redirect latency on a micro-op cache hit over 5 cycles in seven runs with `--expect-hit-latency 5`: `--random 20000 --seed 5` (worst 7), `--random 20000 --seed 6 --ready 60 --resolve 2:12` (9), `--random 5000 --seed 7 --interrupts 20 --debug-halts 5` (7), `--random 5000 --seed 8 --reset-at 1500,4000` (7), `--random 5000 --seed 9 --axi-errors 4` (7), `--random 5000 --seed 32 --fill-at-redirect` (6) and `--random 20000 --seed 41 --ready 70 --resolve 8:40` (7) | of the 20 slow hit redirects, 15 reached the decision two to four cycles late, with s0 on time, after an AXI fill to another I-cache set ended in the cycle after the redirect. The other 5, all exception or context redirects, wrote s0 one cycle late, each after a BTB or indirect-table write to the bank of the target in the cycle in which s0 would have written it. No redirect was excluded for a walk. Every redirect of the delivery and calltree runs takes 5. Listed as failing runs |
-| the whole design misses 400 MHz at the slow corner by 4,435.7 ps before placement, with 2,626,954 cells (`make synth`) | the timing of the merged design has not been worked on. The 20 worst endpoints all lie on paths from the tag registers of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into that stage, and most cells are flop arrays behind wide multiplexers (micro-op cache tags, FTQ, micro-op queue, I-cache tags). The path from `satp_i` through the ITLB into the I-cache, the worst before the merge, is not among them. `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. It took 61 minutes (45 in Yosys) with other builds beside it |
+| the whole design misses 400 MHz at the slow corner by 4,688.1 ps before placement, with 2,110,691 cells (`make synth`) | the timing of the merged design has not been worked on. The 20 worst endpoints all lie on paths from a register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into that stage, and most cells are flop arrays behind wide multiplexers (micro-op cache tags, FTQ, micro-op queue, I-cache tags). The path from `satp_i` through the ITLB into the I-cache, the worst before the merge, is not among them. `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. The last run took 52 minutes (45 in Yosys) with the CI run beside it |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
