@@ -696,15 +696,27 @@ Training
 
 The training pointer visits committed entries in order, one per cycle at most.
 The training step of the entry taken in cycle t writes the BTB, bimodal,
-tagged and indirect arrays in cycle t + 2. A lookup launched in a cycle after
-the write sees it. Every write of one step lies in the bank S[6:5] of its
+tagged and indirect arrays in cycle t + 2, one cycle later for each cycle in
+which training is held in between (see below). A lookup launched in a cycle
+after the write sees it. Every write of one step lies in the bank S[6:5] of its
 block. When a cycle holds a BTB or indirect-table write and a lookup of the
 same bank, the writes of that cycle are done and the lookup is launched again
 in the next cycle. A bimodal or tagged-table write never delays a lookup. A
 lookup launched in the cycle of such a write reads every counter and entry as
-it was before that write, including the one being written. A lookup
-therefore sees exactly the writes of the cycles before its launch. The launch
-cycle of a block is the cycle before its final prediction.
+it was before that write, including the one being written. The launch cycle
+of a block is the cycle before its final prediction.
+
+The first lookup after a redirect takes precedence. When a redirect other
+than a debug halt is applied in cycle r, and the writes due in cycle r + 1
+include a BTB or indirect-table write to the bank S[6:5] of the redirect
+target, training is held in cycle r + 1. The lookup of the target is launched
+in r + 1, no array is written in r + 1, and the training pointer takes no
+entry in r + 1. Every step already taken then writes one cycle later than it was
+due, so the step due in r + 1 writes all its arrays in r + 2, and a step taken
+in cycle r writes in r + 3. In every other cycle the rule above applies, and
+a held step meets the lookups of the cycle in which it now writes under the
+same rules, so it can be held again after a redirect in r + 1. A lookup
+therefore sees exactly the writes of the cycles before its launch.
 
 Training uses only what the entry recorded at prediction time, never a new
 array read:
@@ -897,6 +909,9 @@ predecode correction for a block that an        dropped
 applied redirect flushes
 BTB or indirect-table write and a lookup of     the writes are done, the lookup is launched again next cycle
 its bank
+BTB or indirect-table write and the first       the lookup is launched, training is held for one cycle and
+lookup after a redirect (not a debug halt) of   writes nothing in it, and every step already taken writes one
+its bank                                        cycle later
 bimodal or tagged-table write and a lookup      both are done, the lookup reads the contents from before the
                                                 write
 fill write and fetch read of one data macro     the fill is written, and a fetch that hits in that way reads
