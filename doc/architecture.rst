@@ -607,15 +607,23 @@ Commit and training
 The commit port carries up to six retired micro-ops per cycle with their FTQ
 index and a last-in-block flag. The training pointer takes one committed entry
 per cycle. ``nfe_ctrl`` computes the new BTB entry and counters from the
-entry's metadata, never from a new array read, and writes them exactly two
-cycles later. Unchanged entries are not written. The BTB and the indirect
-table are banked by block-start bits 6 to 5, so consecutive blocks rotate
-through the four banks, and a write that meets a lookup of its bank wins while
-the lookup is launched again in the next cycle. The bimodal base and the
-tagged tables have a read port of their own, so their writes never delay a
-lookup. A lookup in the cycle of such a write reads the rows as they were
-before it, and every lookup therefore still sees exactly the writes of the
-cycles before its launch.
+entry's metadata, never from a new array read, and writes them two cycles
+later, or later by the cycles in which training is held. Unchanged entries are
+not written. The BTB and the indirect table are banked by block-start bits 6
+to 5, so consecutive blocks rotate through the four banks, and a write that
+meets a lookup of its bank wins while the lookup is launched again in the next
+cycle. The bimodal base and the tagged tables have a read port of their own,
+so their writes never delay a lookup. A lookup in the cycle of such a write
+reads the rows as they were before it.
+
+The first lookup after a redirect (other than a debug halt) is the exception,
+because a replay there would add a cycle to every redirect. When the writes
+due in its cycle include a BTB or indirect-table write to its bank,
+``nfe_ctrl_train`` holds training for that cycle. The writes wait in the write
+registers with their enables low, the step behind them stays in the second
+stage and the training pointer takes no entry, so every step already taken
+writes one cycle late and the lookup launches on time. Every lookup therefore
+still sees exactly the writes of the cycles before its launch.
 
 Reset and errors
 ----------------

@@ -17,8 +17,44 @@ module nfe_ctrl_chk
     input logic btb_we,
     input logic [BTB_SET_W-1:0] btb_wr_set,
     input logic [BTB_SLOTS-1:0] bim_we,
-    input logic [BIM_IDX_W-1:0] bim_wr_idx
+    input logic [BIM_IDX_W-1:0] bim_wr_idx,
+    input logic ind_we,
+    input logic [IND_IDX_W-1:0] ind_wr_idx,
+    input vaddr_t redirect_target,
+    input logic train_held
 );
+
+  localparam int unsigned BANK_W = $clog2(BTB_BANKS);
+
+  // steps in flight, which a held cycle keeps where they are
+  logic [TRAIN_LATENCY-1:0] take_history;
+  vaddr_t [TRAIN_LATENCY-1:0] start_history;
+  logic take_due;
+  vaddr_t start_due;
+  logic first_launch;
+  logic [BANK_W-1:0] launch_bank_prev;
+  logic launch_bank_written;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      take_history <= '0;
+      start_history <= '0;
+      first_launch <= 1'b0;
+      launch_bank_prev <= '0;
+    end else begin
+      if (!train_held) begin
+        take_history  <= {take_history[TRAIN_LATENCY-2:0], tr_take};
+        start_history <= {start_history[TRAIN_LATENCY-2:0], tr_start};
+      end
+      first_launch <= redirect_valid && redirect_cause != CAUSE_DEBUG_HALT;
+      launch_bank_prev <= pred_bank(redirect_target);
+    end
+  end
+
+  assign take_due = take_history[TRAIN_LATENCY-1] && !train_held;
+  assign start_due = start_history[TRAIN_LATENCY-1];
+  assign launch_bank_written = (btb_we && btb_wr_set[BANK_W-1:0] == launch_bank_prev)
+      || (ind_we && ind_wr_idx[BANK_W-1:0] == launch_bank_prev);
 
 
 `ifdef FORMAL
@@ -31,25 +67,18 @@ module nfe_ctrl_chk
 
   assume property (@(posedge clk_i) !first_cycle || rst_i);
 
-  logic [TRAIN_LATENCY-1:0] take_history;
-  vaddr_t [TRAIN_LATENCY-1:0] start_history;
   logic backend_prev;
   logic arrival_prev;
   logic halted_prev;
   logic past_valid;
-  logic take_due;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      take_history <= '0;
-      start_history <= '0;
       backend_prev <= 1'b0;
       arrival_prev <= 1'b0;
       halted_prev  <= 1'b0;
       past_valid   <= 1'b0;
     end else begin
-      take_history <= {take_history[TRAIN_LATENCY-2:0], tr_take};
-      start_history <= {start_history[TRAIN_LATENCY-2:0], tr_start};
       backend_prev <= backend_arrival;
       arrival_prev <= backend_arrival || correction_arrival;
       halted_prev  <= redirect_halted;
@@ -57,15 +86,17 @@ module nfe_ctrl_chk
     end
   end
 
-  assign take_due = take_history[TRAIN_LATENCY-1];
-
   // single-expression forms of the proof properties
   assert property (@(posedge clk_i) rst_i || !tr_take || tr_valid);
-  assert property (@(posedge clk_i) rst_i || !tr_valid || tr_take);
+  assert property (@(posedge clk_i) rst_i || !tr_valid || train_held || tr_take);
+  assert property (@(posedge clk_i) rst_i || !train_held || !tr_take);
+  assert property (@(posedge clk_i) rst_i || !train_held || first_launch);
   assert property (@(posedge clk_i) rst_i || !btb_we || take_due);
   assert property (@(posedge clk_i) rst_i || bim_we == '0 || take_due);
-  assert property (@(posedge clk_i) rst_i || !btb_we || btb_wr_set == btb_set(start_history[TRAIN_LATENCY-1]));
-  assert property (@(posedge clk_i) rst_i || bim_we == '0 || bim_wr_idx == bim_index(start_history[TRAIN_LATENCY-1]));
+  assert property (@(posedge clk_i) rst_i || !ind_we || take_due);
+  assert property (@(posedge clk_i) rst_i || !btb_we || btb_wr_set == btb_set(start_due));
+  assert property (@(posedge clk_i) rst_i || bim_we == '0 || bim_wr_idx == bim_index(start_due));
+  assert property (@(posedge clk_i) rst_i || !first_launch || !launch_bank_written);
   assert property (@(posedge clk_i) rst_i || !redirect_valid || arrival_prev);
   assert property (@(posedge clk_i) rst_i || !past_valid || !backend_prev || (redirect_valid && redirect_cause != CAUSE_PREDECODE));
   assert property (@(posedge clk_i) rst_i || !redirect_valid || redirect_flush_all == (redirect_cause != CAUSE_PREDECODE));
@@ -76,19 +107,31 @@ module nfe_ctrl_chk
   a_take_only_valid :
   assert property (@(posedge clk_i) disable iff (rst_i) tr_take |-> tr_valid);
   a_take_every_valid :
-  assert property (@(posedge clk_i) disable iff (rst_i) tr_valid |-> tr_take);
+  assert property (@(posedge clk_i) disable iff (rst_i) tr_valid && !train_held |-> tr_take);
+  a_no_take_held :
+  assert property (@(posedge clk_i) disable iff (rst_i) train_held |-> !tr_take);
+  a_held_after_launch :
+  assert property (@(posedge clk_i) disable iff (rst_i) train_held |-> first_launch);
   a_btb_write_latency :
-  assert property (@(posedge clk_i) disable iff (rst_i) btb_we |-> $past(tr_take, TRAIN_LATENCY));
+  assert property (@(posedge clk_i) disable iff (rst_i) btb_we |-> take_due);
   a_bim_write_latency :
-  assert property (@(posedge clk_i) disable iff (rst_i) bim_we != '0 |-> $past(
-      tr_take, TRAIN_LATENCY
-  ));
+  assert property (@(posedge clk_i) disable iff (rst_i) bim_we != '0 |-> take_due);
+  a_ind_write_latency :
+  assert property (@(posedge clk_i) disable iff (rst_i) ind_we |-> take_due);
   a_btb_write_block :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-      btb_we |-> btb_wr_set == btb_set($past(tr_start, TRAIN_LATENCY)));
+  assert property (@(posedge clk_i) disable iff (rst_i) btb_we |-> btb_wr_set == btb_set(
+      start_due
+  ));
   a_bim_write_block :
-  assert property (@(posedge clk_i) disable iff (rst_i)
-      bim_we != '0 |-> bim_wr_idx == bim_index($past(tr_start, TRAIN_LATENCY)));
+  assert property (@(posedge clk_i) disable iff (rst_i) bim_we != '0 |-> bim_wr_idx == bim_index(
+      start_due
+  ));
+  // the first lookup after a redirect never meets a write to its bank
+  a_first_lookup_bank_free :
+  assert property (@(posedge clk_i) disable iff (rst_i) first_launch |-> !launch_bank_written);
+
+  c_train_held :
+  cover property (@(posedge clk_i) disable iff (rst_i) train_held);
 
   // checked in reset too but not in the first reset cycle, which starts from an
   // arbitrary state. The miter of mutant row 4 assumes this property.
@@ -150,5 +193,9 @@ bind nfe_ctrl nfe_ctrl_chk u_ctrl_chk (
     .btb_we(train.btb_we),
     .btb_wr_set(train.btb_set),
     .bim_we(train.bim_we),
-    .bim_wr_idx(train.bim_idx)
+    .bim_wr_idx(train.bim_idx),
+    .ind_we(train.ind_we),
+    .ind_wr_idx(train.ind_idx),
+    .redirect_target(redirect.target),
+    .train_held(train_held)
 );

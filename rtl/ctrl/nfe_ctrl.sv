@@ -154,17 +154,24 @@ module nfe_ctrl
     ftq.cm_last <= commit_last_i;
   end
 
-  // training, one entry per cycle
-  assign ftq.tr_take = ftq.tr_valid;
+  // training, one entry per cycle unless held for the first lookup after a redirect
+  logic train_launch;
+  logic train_held;
+
+  assign train_launch = redirect.valid && (redirect.cause != CAUSE_DEBUG_HALT);
+  assign ftq.tr_take  = ftq.tr_valid && !train_held;
 
   nfe_ctrl_train #(
       .TAGE_TABLES(TAGE_TABLES)
   ) u_train (
-      .clk_i  (clk_i),
-      .rst_i  (rst_i),
-      .take_i (ftq.tr_take),
-      .entry_i(ftq.tr_entry),
-      .train  (train)
+      .clk_i        (clk_i),
+      .rst_i        (rst_i),
+      .take_i       (ftq.tr_take),
+      .entry_i      (ftq.tr_entry),
+      .launch_i     (train_launch),
+      .launch_bank_i(pred_bank(redirect.target)),
+      .held_o       (train_held),
+      .train        (train)
   );
 
   // stall events

@@ -12,9 +12,13 @@ module nfe_ctrl_train
     // verilator lint_off UNUSEDSIGNAL
     input ftq_entry_t entry_i,
     // verilator lint_on UNUSEDSIGNAL
+    input logic launch_i,
+    input logic [$clog2(BTB_BANKS)-1:0] launch_bank_i,
+    output logic held_o,
     nfe_train_if.ctrl train
 );
 
+  localparam int unsigned BANK_W = $clog2(BTB_BANKS);
   localparam logic [OFF_W:0] FT_FULL = (OFF_W + 1)'(BLOCK_PARCELS);
   localparam logic [PAGE_OFF_W-2:0] PAGE_TAIL = (PAGE_OFF_W - 1)'(2048 - BLOCK_PARCELS);
 
@@ -84,6 +88,13 @@ module nfe_ctrl_train
     return result;
   endfunction
 
+  typedef struct packed {
+    logic btb;
+    logic [BTB_SLOTS-1:0] bim;
+    logic [TAGE_MAX_TABLES-1:0][BTB_SLOTS-1:0] tage;
+    logic ind;
+  } write_en_t;
+
   outcome_t outcome;
   outcome_t outcome_q;
   logic outcome_v_q;
@@ -143,9 +154,10 @@ module nfe_ctrl_train
     outcome.page_cross = outcome.at_limit && (entry_i.start[PAGE_OFF_W-1:1] >= PAGE_TAIL);
   end
 
+  // a held cycle takes no entry and keeps stage 2
   always_ff @(posedge clk_i) begin
     if (rst_i) outcome_v_q <= 1'b0;
-    else outcome_v_q <= take_i;
+    else if (!held_o) outcome_v_q <= take_i;
   end
 
   always_ff @(posedge clk_i) begin
@@ -374,22 +386,61 @@ module nfe_ctrl_train
           && (outcome_q.meta.ind.entry.target == outcome_q.br_target));
 
   // stage 3: array writes
+  write_en_t step_we;
+  write_en_t due_we;
+  write_en_t held_we_q;
+  logic [BANK_W-1:0] due_btb_bank;
+  logic [BANK_W-1:0] due_ind_bank;
+  logic hold;
+  logic held_q;
+
+  always_comb begin
+    step_we = '0;
+    if (outcome_v_q) begin
+      step_we.btb  = btb_write;
+      step_we.bim  = bim_write;
+      step_we.tage = tage_we;
+      step_we.ind  = ind_write;
+    end
+  end
+
+  // a held step waits in the write registers
+  assign due_we = held_q ? held_we_q : step_we;
+  assign due_btb_bank = held_q ? train.btb_set[BANK_W-1:0] : pred_bank(outcome_q.start);
+  assign due_ind_bank = held_q ? train.ind_idx[BANK_W-1:0] : outcome_q.meta.ind.idx[BANK_W-1:0];
+
+  // the first lookup after a redirect keeps its bank, and training stalls for that cycle
+  assign hold = launch_i && ((due_we.btb && due_btb_bank == launch_bank_i)
+      || (due_we.ind && due_ind_bank == launch_bank_i));
+  assign held_o = held_q;
+
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      train.btb_we  <= 1'b0;
-      train.bim_we  <= '0;
+      held_q <= 1'b0;
+      held_we_q <= '0;
+      train.btb_we <= 1'b0;
+      train.bim_we <= '0;
       train.tage_we <= '0;
-      train.ind_we  <= 1'b0;
+      train.ind_we <= 1'b0;
     end else begin
-      train.btb_we  <= outcome_v_q && btb_write;
-      train.bim_we  <= outcome_v_q ? bim_write : '0;
-      train.tage_we <= outcome_v_q ? tage_we : '0;
-      train.ind_we  <= outcome_v_q && ind_write;
+      held_q <= hold;
+      if (hold) begin
+        held_we_q <= due_we;
+        train.btb_we <= 1'b0;
+        train.bim_we <= '0;
+        train.tage_we <= '0;
+        train.ind_we <= 1'b0;
+      end else begin
+        train.btb_we  <= due_we.btb;
+        train.bim_we  <= due_we.bim;
+        train.tage_we <= due_we.tage;
+        train.ind_we  <= due_we.ind;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (outcome_v_q) begin
+    if (outcome_v_q && !held_q) begin
       train.btb_set   <= btb_set(outcome_q.start);
       train.btb_way   <= way;
       train.btb_entry <= update;
