@@ -326,6 +326,18 @@ same cycle. The pseudo-LRU row of each line that a block reads is written with
 a decoded enable, and an install wins a row that a hit touches in the same
 cycle.
 
+A block that reads again arrives two cycles late, which on the first blocks
+after a redirect would push a micro-op cache hit past the specification's
+limit of 5 cycles. A completed fill therefore waits in its fill buffer in the
+four cycles after a redirect (``INSTALL_HOLD``) and is installed in the first
+cycle after them. The wait ends at once while a demand miss waits, because the
+fetch then launches nothing and may need that very line. It also ends after
+four cycles in a row, except that no line is installed in the cycle after a
+redirect, in which the first block launches. A line therefore waits at most
+four cycles, and one more for each further redirect in that time. The install
+writes its tag, its data and its replacement report in one cycle, as it does
+without the wait.
+
 A fill buffer discarded by FENCE.I no longer covers its line for demand misses
 or the prefetcher. A new buffer for the line is allocated at once and holds its
 read address until the discarded read's last beat, so the AXI port never has

@@ -57,7 +57,12 @@ The table gives the effect of each event in the cycle in which it happens.
      - every build dropped
      - no change
 
-A fill install into an invalid way reports nothing. An SFENCE.VMA without an
+A fill install into an invalid way reports nothing. A completed fill may wait
+in its buffer in the cycles after a redirect (Natchez-FE architecture,
+section Translation and the I-cache). The install, its tag write
+and its report then happen together in the cycle in which the line is
+written, as without the wait, and a waiting line is in neither cache, so the
+rules above are unchanged. An SFENCE.VMA without an
 address matches every address, and one without an ASID matches every ASID, as
 the privileged architecture defines.
 
@@ -123,6 +128,8 @@ interface chapter gives the same outcomes at the ports of the unit.
      - the window is cleared and the compare ignores it, so the block misses
    * - fill write into way w and the fetch read of way w
      - the fill write wins and the read is replayed in the next cycle (I-cache)
+   * - completed fill and the fetch reads of the four cycles after a redirect
+     - the line stays in its fill buffer while no demand miss waits, four cycles in a row at most but always in the cycle after a redirect, and is installed with its report in a later cycle (I-cache)
    * - report of way w and a build line write that names way w
      - the line is written with its valid bit clear, and the build is dropped
    * - FENCE.I or SFENCE.VMA and a build line write
@@ -160,7 +167,9 @@ cycle, and its parameters are the inputs of that cycle: at most one I-cache
 event (install of either line into either way, or a parity error), one
 control event (redirect, FENCE.I or SFENCE.VMA) or a new block, a queue-full
 hold, and the UOC replacement choice. Stores are separate steps in both
-models.
+models. Neither model ties an install to the cycle in which its data arrived,
+so a fill that waits in its buffer after a redirect adds no case to them, and
+they were not changed for that wait.
 
 .. list-table::
    :header-rows: 1

@@ -916,6 +916,9 @@ bimodal or tagged-table write and a lookup      both are done, the lookup reads 
                                                 write
 fill write and fetch read of one data macro     the fill is written, and a fetch that hits in that way reads
                                                 again in the next cycle; fetches that hit in other ways go on
+completed fill and the fetch reads of the four  the install waits in its fill buffer while no demand miss
+cycles after a redirect                         waits, four cycles in a row at most, but always in the cycle
+                                                after a redirect, so the first blocks read every way
 FENCE.I and a fill in flight                    the fill completes on AXI and is discarded, a fetch or prefetch
                                                 of its line allocates a new buffer, whose read waits for the
                                                 last beat of the discarded one

@@ -1,7 +1,8 @@
 module nfe_icache_chk
   import nfe_pkg::*;
 #(
-    parameter int unsigned LINE_W = PA_W - 6
+    parameter int unsigned LINE_W = PA_W - 6,
+    parameter int unsigned INSTALL_HOLD = 4
 ) (
     input logic clk_i,
     input logic rst_i,
@@ -43,6 +44,8 @@ module nfe_icache_chk
 
     // tag stage, parity and fills
     input logic launch_i,
+    input logic install_valid_i,
+    input logic install_take_i,
     input logic [IC_WAYS-1:0] install_ways_i,
     input logic install_present_i,
     input logic drop_valid_i,
@@ -244,6 +247,52 @@ module nfe_icache_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
     blk_valid_i && blk_fault_i && blk_wide_i |-> blk_fault_tval_i[PC_W-1:VA_W] == wide_high_i);
 
+  // installs wait in the cycles after a redirect, INSTALL_HOLD in a row at most except in
+  // the cycle after a redirect
+  localparam int unsigned HOLD_W = $clog2(INSTALL_HOLD + 2);
+
+  logic [HOLD_W-1:0] window_left_q;
+  logic [HOLD_W-1:0] held_run_q;
+  logic install_held;
+  logic first_launch_cycle;
+
+  assign install_held = install_valid_i && !install_take_i;
+  assign first_launch_cycle = window_left_q == HOLD_W'(INSTALL_HOLD);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      window_left_q <= '0;
+      held_run_q <= '0;
+    end else begin
+      if (redirect_valid_i) window_left_q <= HOLD_W'(INSTALL_HOLD);
+      else if (window_left_q != '0) window_left_q <= window_left_q - 1'b1;
+      if (!install_held) held_run_q <= '0;
+      else if (!(&held_run_q)) held_run_q <= held_run_q + 1'b1;
+    end
+  end
+
+  install_wait_bounded :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      install_held |-> held_run_q < HOLD_W'(INSTALL_HOLD) || first_launch_cycle);
+
+  install_wait_after_redirect :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      install_held |-> window_left_q != '0 && (!ev_miss_i || first_launch_cycle));
+
+  install_taken_whole :
+  assert property (@(posedge clk_i) disable iff (rst_i) install_ways_i != '0 |-> install_take_i);
+
+  first_launch_unblocked :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      first_launch_cycle |-> install_ways_i == '0);
+
+  later_launches_unblocked :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      launch_i && window_left_q != '0 && install_ways_i != '0 |-> held_run_q >= HOLD_W'(INSTALL_HOLD));
+
+  install_waited :
+  cover property (@(posedge clk_i) disable iff (rst_i) install_held && launch_i);
+
   // a fill into one way lets the fetch launch go on in the others
   install_beside_launch :
   cover property (@(posedge clk_i) disable iff (rst_i) launch_i && install_ways_i != '0);
@@ -274,7 +323,9 @@ module nfe_icache_chk
 
 endmodule
 
-bind nfe_icache nfe_icache_chk u_icache_chk (
+bind nfe_icache nfe_icache_chk #(
+    .INSTALL_HOLD(INSTALL_HOLD)
+) u_icache_chk (
     .clk_i(clk_i),
     .rst_i(rst_i),
     .arvalid_i(axi.arvalid),
@@ -310,6 +361,8 @@ bind nfe_icache nfe_icache_chk u_icache_chk (
     .fill_discard_i(u_fill.discard_q),
     .fill_cover_i(fill_cover),
     .launch_i(launch),
+    .install_valid_i(install_valid),
+    .install_take_i(install_take),
     .install_ways_i(install_ways),
     .install_present_i(u_tags.install_present),
     .drop_valid_i(drop_valid),

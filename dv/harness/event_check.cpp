@@ -15,6 +15,9 @@ namespace {
 constexpr unsigned kEvents = 9;
 constexpr unsigned kPredecodeCause = 7;
 constexpr uint64_t kMissSlack = 3;
+// a complete line waits up to four cycles for its install after a redirect, one more after a second
+// redirect in that time
+constexpr uint64_t kInstallHold = 5;
 constexpr size_t kTraceCycles = 256;
 constexpr uint64_t kVpnMask = (1ull << 27) - 1;
 
@@ -207,9 +210,9 @@ void ftq_step(const Sample &s) {
   }
 }
 
-bool inside(const std::vector<Window> &windows, uint64_t cycle) {
+bool inside(const std::vector<Window> &windows, uint64_t cycle, uint64_t late = 0) {
   for (const Window &window : windows)
-    if (cycle + kMissSlack >= window.start && cycle <= window.end + kMissSlack) return true;
+    if (cycle + kMissSlack >= window.start && cycle <= window.end + kMissSlack + late) return true;
   return false;
 }
 
@@ -563,10 +566,11 @@ void uoc_latency_sample(uint64_t latency, unsigned ftq_idx, uint64_t block_start
 }
 
 bool events_final(std::string &err) {
-  // every I-cache miss cycle lies within a fill, give or take the detection and install cycles
+  // every I-cache miss cycle lies within a fill, give or take the detection and install cycles and
+  // the install hold
   // a fetch flushed in the cycle it missed may never send its read
   for (uint64_t at : state.icache_cycles)
-    if (!inside(state.reads, at) && !any_in(state.applied_cycles, at, at + 1)) {
+    if (!inside(state.reads, at, kInstallHold) && !any_in(state.applied_cycles, at, at + 1)) {
       state.mismatches[EV_ICACHE]++;
       if (state.error.empty())
         state.error = "cycle " + std::to_string(at) + ": I-cache miss event high with no AXI read within " +

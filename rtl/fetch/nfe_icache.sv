@@ -24,6 +24,8 @@ module nfe_icache
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned HIGH_W = PC_W - VA_W;
+  localparam int unsigned INSTALL_HOLD = 4;
+  localparam int unsigned HOLD_W = $clog2(INSTALL_HOLD + 1);
 
   typedef logic [LINE_W-1:0] line_t;
 
@@ -83,6 +85,7 @@ module nfe_icache
   logic [IC_FILL_BUFS-1:0] fill_cover;
   logic [IC_FILL_BUFS-1:0][LINE_W-1:0] fill_line;
   logic install_valid;
+  logic install_take;
   line_t install_line;
   logic [IC_LINE_BYTES*8-1:0] install_data;
   logic [IC_FILL_BUFS-1:0] fill_release;
@@ -107,10 +110,38 @@ module nfe_icache
       .install_valid_o(install_valid),
       .install_line_o(install_line),
       .install_data_o(install_data),
+      .install_ready_i(install_take),
       .release_o(fill_release),
       .release_error_o(fill_release_error),
       .axi(axi)
   );
+
+  // install hold after a redirect
+  logic miss_busy;
+  logic [HOLD_W-1:0] hold_left_q;
+  logic [HOLD_W-1:0] hold_count_q;
+  logic install_hold;
+
+  // An install waits in its fill buffer in the cycles after a redirect, so that its
+  // data macro write cannot send the first blocks back to read again. A waiting
+  // demand miss lets it through, and it waits at most INSTALL_HOLD cycles in a row
+  // except in the cycle after a redirect, which launches the first block.
+  assign install_hold = (hold_left_q == HOLD_W'(INSTALL_HOLD))
+      || ((hold_left_q != '0) && !miss_busy && (hold_count_q < HOLD_W'(INSTALL_HOLD)));
+  assign install_take = install_valid && !install_hold;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      hold_left_q  <= '0;
+      hold_count_q <= '0;
+    end else begin
+      if (redirect.valid) hold_left_q <= HOLD_W'(INSTALL_HOLD);
+      else if (hold_left_q != '0) hold_left_q <= hold_left_q - 1'b1;
+
+      if (!(install_valid && install_hold)) hold_count_q <= '0;
+      else if (hold_count_q < HOLD_W'(INSTALL_HOLD)) hold_count_q <= hold_count_q + 1'b1;
+    end
+  end
 
   // tags, valid bits and replacement
   logic [IC_SET_W-1:0] launch_set;
@@ -143,7 +174,7 @@ module nfe_icache
       .read_valid_o(row_valid),
       .read_tag_o(row_tag),
       .read_parity_o(row_parity),
-      .install_valid_i(install_valid),
+      .install_valid_i(install_take),
       .install_line_i(install_line),
       .install_write_o(install_write),
       .install_replace_o(install_replace),
@@ -199,8 +230,6 @@ module nfe_icache
   out_t [OUT_DEPTH-1:0] out_q;
   logic [OUT_CNT_W-1:0] out_count_q;
 
-  // demand misses of up to two lines
-  logic miss_busy;
 
   // take from the ftq
   logic fetch_take;
@@ -591,7 +620,7 @@ module nfe_icache
       .stop_i(stop),
       .miss_i(f2_miss),
       .miss_line_i(f2_line),
-      .install_valid_i(install_valid),
+      .install_valid_i(install_take),
       .install_line_i(install_line),
       .cover_i(fill_cover),
       .line_i(fill_line),

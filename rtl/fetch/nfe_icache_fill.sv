@@ -21,10 +21,11 @@ module nfe_icache_fill
     output logic [IC_FILL_BUFS-1:0] cover_o,
     output logic [IC_FILL_BUFS-1:0][LINE_W-1:0] line_o,
 
-    // completed line, consumed in the cycle it is offered
+    // completed line, consumed in a cycle with install_ready_i high
     output logic install_valid_o,
     output logic [LINE_W-1:0] install_line_o,
     output logic [IC_LINE_BYTES*8-1:0] install_data_o,
+    input logic install_ready_i,
 
     // a buffer becomes free
     output logic [IC_FILL_BUFS-1:0] release_o,
@@ -184,7 +185,8 @@ module nfe_icache_fill
           release_error_o[b] = (error_q[b] || axi.rresp[1]) && !discard_q[b] && !fence_i;
         end
       end
-      if (state_q[b] == FILL_FULL && (discard_q[b] || (complete_id == AXI_ID_W'(b)))) begin
+      if (state_q[b] == FILL_FULL
+          && (discard_q[b] || (install_ready_i && complete_id == AXI_ID_W'(b)))) begin
         release_o[b] = 1'b1;
       end
     end

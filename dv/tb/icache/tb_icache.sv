@@ -228,10 +228,14 @@ module tb_icache
   int unsigned cov_install_launch;
   int unsigned cov_behind_discard;
   int unsigned cov_two_misses;
+  int unsigned cov_install_held;
+  int unsigned cov_held_launch;
 
   always @(posedge clk) begin
     if (!rst) begin
       if (dut.launch && dut.install_ways != '0) cov_install_launch++;
+      if (dut.install_valid && !dut.install_take) cov_install_held++;
+      if (dut.install_valid && !dut.install_take && dut.launch) cov_held_launch++;
       if (dut.u_fill.behind_discard != '0) cov_behind_discard++;
       if (dut.demand_alloc == 2'b11) cov_two_misses++;
     end
@@ -1274,6 +1278,8 @@ module tb_icache
     if (cov_interleave == 0) fail("cover interleaved read data", 1, 0);
     if (cov_stall == 0) fail("cover align backpressure", 1, 0);
     if (cov_install_launch == 0) fail("cover launch beside an install", 1, 0);
+    if (cov_install_held == 0) fail("cover an install held after a redirect", 1, 0);
+    if (cov_held_launch == 0) fail("cover a launch beside a held install", 1, 0);
     if (cov_wide == 0) fail("cover a redirect target beyond 41 bits", 1, 0);
 
     pass = errors == 0;
