@@ -142,14 +142,14 @@ high and no mispredict.
 | prediction bubbles per taken block predicted by the micro-BTB | 0 | 0 (max 0) on every run | all runs, e.g. `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | prediction bubbles per taken block predicted by the main BTB only, direction from TAGE or not | at most 1 | 1.0 (max 1) on every run | same |
 | successor-table hits | result only | 15,206 (bb4_128), 18,474 (bb4_576), 6,617 (succ_chain) | the kernel lines above and `--elf obj/cases/succ_chain.elf --seed 1 --ready 100` |
-| redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 699 of calltree); up to 9 in the random runs, see the known issues. `uoc_hit_itlb_walk` counts 225 hit redirects apart, whose first block waited for a walk (up to 23 cycles) | bb4_128_mispredict line above, calltree, the random lines with `--expect-hit-latency 5`, `--elf obj/cases/uoc_hit_itlb_walk.elf --seed 1 --expect-hit-latency 5` |
+| redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 699 of calltree, all 533, 467, 139, 105, 85, 95 and 417 of the seven random lines with `--expect-hit-latency 5`). `uoc_hit_itlb_walk` counts 225 hit redirects apart, whose first block waited for a walk (up to 23 cycles) | bb4_128_mispredict line above, calltree, the random lines with `--expect-hit-latency 5`, `--elf obj/cases/uoc_hit_itlb_walk.elf --seed 1 --expect-hit-latency 5` |
 | redirect to first micro-op, I-cache and decoder, line present | 8 cycles | 7 (calltree min and most often) | calltree |
 | micro-op cache hit rate, footprint half the capacity, with the lines it needs when every window is packed six micro-ops to a line | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass, 289 lines); 93.41% and 92.16% with random entry offsets and 8- and 4-instruction blocks (325 lines with three sets over six, and 397 lines, more than the cache has); 7.40% on a straight loop of 32-bit instructions with its head at byte 4 of a window (289 lines); 0.00% on RVC-dense windows with fused pairs (266 lines) | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf`, `obj/cases/uoc_half_straight_head4.elf`, `obj/cases/uoc_half_rvc_fused.elf` likewise |
 | branch MPKI, calltree | result only | 22.2 (39.7 with the bimodal base alone) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | branch MPKI, switch dispatch and function-table calls | result only | 43.1, mostly indirect calls of which half are random | `--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70` |
 | micro-ops per cycle, calltree | result only | 0.98 | calltree |
-| lookups replayed by a BTB or indirect-table write | result only | 3 in 149 cycles with such a write (uoc_half), 35 in 794 (calltree), where 207 further lookups read a bimodal or tagged row in the cycle of its write | same lines |
-| block-start traps, exception and interrupt redirects at offset 0 with training caught up | result only | 443, 463 and 448 of 480 traps (`trap_block_starts`), of which the next entry's training step wrote an array in 258, 258 and 265, and 63 of 98 redirects at offset 0 (`exception_interrupt_block_start`) | `--elf obj/cases/trap_block_starts.elf --seed 1 --ready 100 --resolve 2:12 --expect-block-start-traps 350` and the two lines after it, `--elf obj/cases/exception_interrupt_block_start.elf --seed 9 --ready 100 --resolve 2:12 --interrupts 40 --debug-halts 10 --expect-block-start-traps 40` |
+| lookups replayed by a BTB or indirect-table write | result only | 2 in 150 cycles with such a write (uoc_half), 34 in 797 (calltree), where 232 further lookups read a bimodal or tagged row in the cycle of its write | same lines |
+| block-start traps, exception and interrupt redirects at offset 0 with training caught up | result only | 435, 463 and 448 of 480 traps (`trap_block_starts`), of which the next entry's training step wrote an array in 252, 257 and 265, and 59 of 97 redirects at offset 0 (`exception_interrupt_block_start`) | `--elf obj/cases/trap_block_starts.elf --seed 1 --ready 100 --resolve 2:12 --expect-block-start-traps 350` and the two lines after it, `--elf obj/cases/exception_interrupt_block_start.elf --seed 9 --ready 100 --resolve 2:12 --interrupts 40 --debug-halts 10 --expect-block-start-traps 40` |
 | line and branch coverage of the RTL | 90% | 98.0% of lines and 96.7% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
 | synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -4,688.1 ps, 2,110,691 cells, 401,948 um2, 174 macros, 151,661 flop bits. Before the FTQ training metadata and the micro-op cache line metadata moved into register files, -4,435.7 ps, 2,626,954 cells, 462,803 um2, 142 macros, 221,981 flop bits, and before the bimodal base and the tagged tables did, -4,791.7 ps, 2,733,503 cells, 490,048 um2, 176 macros, 238,378 flop bits. All three worst paths run from a register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into the decision stage's way-clear register | `make synth` |
 | synthesis before the micro-op cache and the tagged tables were merged | no negative slack | worst setup slack -340.3 ps (from `satp_i` through the ITLB match into the I-cache PLRU state), 1,053,512 cells, 171,343 um2, 32 macros | `make synth` of an earlier release |
@@ -215,7 +215,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | micro-op cache hit rate 93.41% and 92.16% on the half-capacity kernels with random entry offsets (target 95%) | sets that the loop overfills, and a footprint of 4-instruction blocks that needs more lines than the cache has while a line holds micro-ops of one window only; listed as failing runs |
 | micro-op cache hit rate 7.40% on `uoc_half_straight_head4` and 0.00% on `uoc_half_rvc_fused` (target 95%) | not analysed. Packed six micro-ops to a line, the two loops need 289 and 266 lines with at most six in a set, so both would fit. Every block of both loops falls through to the next, and a fall-through block after a decoded block is decoded too, so one miss can take the rest of an iteration to the decoder. Listed as failing runs |
 | sustained delivery of 3.27 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.55 on 128 blocks of 8 with gaps, two loops that do not fit the micro-op cache (targets 3.7 and 5.4) | the loops need 577 lines and 257 lines in 32 sets, of which at most 67% and 75% can stay resident, and the micro-op cache streamed 44% and 50% of their blocks. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
-| redirect latency on a micro-op cache hit over 5 cycles in seven runs with `--expect-hit-latency 5`: `--random 20000 --seed 5` (worst 7), `--random 20000 --seed 6 --ready 60 --resolve 2:12` (9), `--random 5000 --seed 7 --interrupts 20 --debug-halts 5` (7), `--random 5000 --seed 8 --reset-at 1500,4000` (7), `--random 5000 --seed 9 --axi-errors 4` (7), `--random 5000 --seed 32 --fill-at-redirect` (6) and `--random 20000 --seed 41 --ready 70 --resolve 8:40` (7) | of the 20 slow hit redirects, 15 reached the decision two to four cycles late, with s0 on time, after an AXI fill to another I-cache set ended in the cycle after the redirect. The other 5, all exception or context redirects, wrote s0 one cycle late, each after a BTB or indirect-table write to the bank of the target in the cycle in which s0 would have written it. No redirect was excluded for a walk. Every redirect of the delivery and calltree runs takes 5. Listed as failing runs |
+| the prediction model's comparison fails on every run in which training was held for the first lookup after a redirect, 82 lines of `make test` (for example `--random 20000 --seed 5`, 15 holds) | the model still applies each training write two cycles after its step and does not follow the hold given in the interface specification, section Training, so it expects a BTB write in the held cycle. With a model that follows the hold, every one of these lines passes |
 | the whole design misses 400 MHz at the slow corner by 4,688.1 ps before placement, with 2,110,691 cells (`make synth`) | the timing of the merged design has not been worked on. The 20 worst endpoints all lie on paths from a register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into that stage, and most cells are flop arrays behind wide multiplexers (micro-op cache tags, FTQ, micro-op queue, I-cache tags). The path from `satp_i` through the ITLB into the I-cache, the worst before the merge, is not among them. `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. The last run took 52 minutes (45 in Yosys) with the CI run beside it |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
@@ -236,6 +236,9 @@ runs, none of which fails a test:
 | the harness commits a micro-op only after its successor is delivered, does not compare `rvc` and `br` of fetch-fault micro-ops, and does not check `arprot` bit 0 or the L2 TLB request ASID | those fields rest on unit tests and review |
 | stall events 1, 2 and 8 are checked by the harness against windows and bounds, not cycle by cycle | their conditions are not visible at the ports |
 | the harness names the stage that held a slow hit redirect from the cycles of the s0 write, decision and first queue write of its block, and lists what the ports showed in those cycles | that evidence coincides with the delay and is not shown to cause it |
+| a completed fill waits in its buffer for up to four cycles after a redirect, and a block whose line waits there misses and waits for the install | a few cycles on that block. The harness therefore accepts I-cache miss event cycles for five more cycles after a fill |
+| an install released after four held cycles in a row, when a second redirect falls within them, can meet the launch of the second to fourth block after that redirect | that block reads again, two cycles late. The first block after a redirect never meets an install, and no run showed a slow hit redirect from it |
+| a training hold delays every step already taken by one cycle | a lookup after the hold may miss a write that it would otherwise have seen |
 | the prediction model does not check return-stack contents after a mid-run reset, and a repair followed by a second redirect before any block is written is not compared | a fault there could go unseen |
 | the tagged-table rule that lowers the useful counters when no table can allocate was never reached by a top-level run | it rests on the model's hand-worked test |
 | when the successor write buffer is full, its oldest write takes the bank and the lookup it meets gets no hint | costs at most the bubble that a replay would |
