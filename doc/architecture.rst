@@ -326,6 +326,18 @@ same cycle. The pseudo-LRU row of each line that a block reads is written with
 a decoded enable, and an install wins a row that a hit touches in the same
 cycle.
 
+A block that reads again arrives two cycles late, which on the first blocks
+after a redirect would push a micro-op cache hit past the specification's
+limit of 5 cycles. A completed fill therefore waits in its fill buffer in the
+four cycles after a redirect (``INSTALL_HOLD``) and is installed in the first
+cycle after them. The wait ends at once while a demand miss waits, because the
+fetch then launches nothing and may need that very line. It also ends after
+four cycles in a row, except that no line is installed in the cycle after a
+redirect, in which the first block launches. A line therefore waits at most
+four cycles, and one more for each further redirect in that time. The install
+writes its tag, its data and its replacement report in one cycle, as it does
+without the wait.
+
 A fill buffer discarded by FENCE.I no longer covers its line for demand misses
 or the prefetcher. A new buffer for the line is allocated at once and holds its
 read address until the discarded read's last beat, so the AXI port never has
@@ -607,15 +619,23 @@ Commit and training
 The commit port carries up to six retired micro-ops per cycle with their FTQ
 index and a last-in-block flag. The training pointer takes one committed entry
 per cycle. ``nfe_ctrl`` computes the new BTB entry and counters from the
-entry's metadata, never from a new array read, and writes them exactly two
-cycles later. Unchanged entries are not written. The BTB and the indirect
-table are banked by block-start bits 6 to 5, so consecutive blocks rotate
-through the four banks, and a write that meets a lookup of its bank wins while
-the lookup is launched again in the next cycle. The bimodal base and the
-tagged tables have a read port of their own, so their writes never delay a
-lookup. A lookup in the cycle of such a write reads the rows as they were
-before it, and every lookup therefore still sees exactly the writes of the
-cycles before its launch.
+entry's metadata, never from a new array read, and writes them two cycles
+later, or later by the cycles in which training is held. Unchanged entries are
+not written. The BTB and the indirect table are banked by block-start bits 6
+to 5, so consecutive blocks rotate through the four banks, and a write that
+meets a lookup of its bank wins while the lookup is launched again in the next
+cycle. The bimodal base and the tagged tables have a read port of their own,
+so their writes never delay a lookup. A lookup in the cycle of such a write
+reads the rows as they were before it.
+
+The first lookup after a redirect (other than a debug halt) is the exception,
+because a replay there would add a cycle to every redirect. When the writes
+due in its cycle include a BTB or indirect-table write to its bank,
+``nfe_ctrl_train`` holds training for that cycle. The writes wait in the write
+registers with their enables low, the step behind them stays in the second
+stage and the training pointer takes no entry, so every step already taken
+writes one cycle late and the lookup launches on time. Every lookup therefore
+still sees exactly the writes of the cycles before its launch.
 
 Reset and errors
 ----------------
