@@ -26,6 +26,7 @@ struct Ras {
 
 struct PendingWrite {
   uint64_t land = 0;
+  uint64_t first_land = 0;
   unsigned idx = 0;
   uint64_t start = 0;
   Training t;
@@ -126,6 +127,11 @@ struct Model {
   bool halted = false;
   bool redirect_cycle_valid = false;
   uint64_t redirect_cycle = 0;
+
+  // first lookup after a redirect, which takes its bank from training
+  bool lookup_pending = false;
+  uint64_t lookup_cycle = 0;
+  unsigned lookup_cause = 0;
 
   // bubble and replay measure
   std::vector<TakenRecord> taken = std::vector<TakenRecord>(64);
@@ -480,6 +486,12 @@ void classify_cycle(Model &m, uint64_t cycle) {
   }
   bool redirected = m.redirect_cycle_valid && m.redirect_cycle == cycle;
   if (!m.started || m.halted || redirected) return;
+  if (m.lookup_pending && m.lookup_cycle == cycle && !now.full && !now.override && m.chain_known &&
+      now.replay_bank == bank_of(m.chain_start))
+    fail(cycle, -1, m.chain_start, "s0 write",
+         "first lookup after the redirect launched, the training writes to bank " + std::to_string(now.replay_bank) +
+             " one cycle later",
+         "s0 idle beside those writes (lookup replayed)");
 
   TakenRecord *open = m.interval_open ? &m.taken[m.open_idx] : nullptr;
   if (now.full) {
@@ -507,6 +519,31 @@ void release_one(Model &m, uint64_t cycle) {
   m.inflight--;
 }
 
+// The first lookup after a redirect is launched beside a BTB or indirect write to its bank. The whole
+// training step due in that cycle then writes one cycle later, and the steps behind it keep their order.
+void give_way(Model &m, uint64_t cycle, uint64_t start) {
+  m.lookup_pending = false;
+  m.bubbles.redirect_lookups++;
+  auto due = std::find_if(m.writes.begin(), m.writes.end(), [&](const PendingWrite &w) { return w.land == cycle; });
+  if (due == m.writes.end() || !(due->t.btb_we || due->t.ind.we) || bank_of(due->start) != bank_of(start)) return;
+  m.bubbles.lookups_ahead[m.lookup_cause]++;
+  uint64_t next = cycle + 1;
+  for (auto w = due; w != m.writes.end() && w->land < next; ++w) w->land = next++;
+}
+
+// a write in a cycle without a due step, most often one that should have waited for such a lookup
+void unexpected_write(Model &m, uint64_t cycle, const std::string &field, const std::string &seen) {
+  for (const PendingWrite &w : m.writes)
+    if (w.first_land == cycle && w.land > cycle) {
+      fail(cycle, w.idx, w.start, field,
+           "no write, the step writes in cycle " + std::to_string(w.land) +
+               " because a step gave way to the first lookup after a redirect",
+           seen);
+      return;
+    }
+  fail(cycle, -1, 0, field, "no write", seen);
+}
+
 void reset_control(Model &m) {
   for (auto &set : m.btb_valid)
     for (bool &v : set) v = false;
@@ -530,6 +567,7 @@ void reset_control(Model &m) {
   m.chain_start = m.boot_addr;
   m.halted = false;
   m.redirect_cycle_valid = false;
+  m.lookup_pending = false;
   for (TakenRecord &r : m.taken) r = TakenRecord();
   m.interval_open = false;
   m.now = CycleState();
@@ -924,6 +962,9 @@ void redirect(uint64_t cycle, const Redirect &given) {
   m.redirect_cycle_valid = true;
   m.redirect_cycle = cycle;
   m.stats.redirects++;
+  m.lookup_pending = given.cause != kDebugHalt;
+  m.lookup_cycle = cycle + 1;
+  m.lookup_cause = given.cause & 7;
   close_interval(m, true);
 
   Redirect r = given;
@@ -1114,6 +1155,8 @@ void s0(uint64_t cycle, unsigned idx, uint64_t start, unsigned snap_ptr, uint64_
     fail(cycle, idx, start, "s0 write", "room in the FTQ", "write into a full FTQ");
     return;
   }
+  if (m.lookup_pending && m.lookup_cycle == cycle) give_way(m, cycle, m.chain_known ? m.chain_start : start);
+
   m.trap_watch[idx] = -1;
   if (m.trap_open && m.trap_caught_up && cycle == m.trap_cycle + 1 && idx == (m.trap_idx + 1) % m.depth)
     m.trap_watch[idx] = int(m.trap_kind);
@@ -1149,6 +1192,8 @@ void train(uint64_t cycle, unsigned idx, uint64_t start) {
 
   PendingWrite w;
   w.land = cycle + 2;
+  if (!m.writes.empty()) w.land = std::max(w.land, m.writes.back().land + 1);
+  w.first_land = w.land;
   w.idx = idx;
   w.start = b.start;
   w.t = train_block(b, m.tables);
@@ -1191,8 +1236,7 @@ void btb_write(uint64_t cycle, const BtbWrite &seen) {
     cycle_state(m, cycle).replay_bank = int(seen.set & 3);
     return;
   }
-  fail(cycle, -1, 0, "btb_we", "no write", "write to set " + std::to_string(seen.set) + " way " +
-                                                 std::to_string(seen.way));
+  unexpected_write(m, cycle, "btb_we", "write to set " + std::to_string(seen.set) + " way " + std::to_string(seen.way));
 }
 
 void bim_write(uint64_t cycle, const BimWrite &seen) {
@@ -1210,8 +1254,7 @@ void bim_write(uint64_t cycle, const BimWrite &seen) {
     cycle_state(m, cycle).write_bank = int(seen.index & 3);
     return;
   }
-  fail(cycle, -1, 0, "bim_we", "no write", "write mask " + std::to_string(seen.we) + " index " +
-                                                 std::to_string(seen.index));
+  unexpected_write(m, cycle, "bim_we", "write mask " + std::to_string(seen.we) + " index " + std::to_string(seen.index));
 }
 
 void tage_write(uint64_t cycle, const TageWrite &seen) {
@@ -1240,7 +1283,7 @@ void tage_write(uint64_t cycle, const TageWrite &seen) {
     fail(cycle, w.idx, w.start, "tage_we", "no write to " + where, "write at index " + std::to_string(seen.index));
     return;
   }
-  fail(cycle, -1, 0, "tage_we", "no write", where + " index " + std::to_string(seen.index));
+  unexpected_write(m, cycle, "tage_we", where + " index " + std::to_string(seen.index));
 }
 
 void ind_write(uint64_t cycle, const IndWrite &seen) {
@@ -1260,7 +1303,7 @@ void ind_write(uint64_t cycle, const IndWrite &seen) {
     cycle_state(m, cycle).replay_bank = int(seen.index & 3);
     return;
   }
-  fail(cycle, -1, 0, "ind_we", "no write", "write at index " + std::to_string(seen.index));
+  unexpected_write(m, cycle, "ind_we", "write at index " + std::to_string(seen.index));
 }
 
 void successor_observed() { model().bubbles.successor_observed = true; }
@@ -1274,6 +1317,7 @@ void cycle_end(uint64_t cycle) {
   Model &m = model();
 
   classify_cycle(m, cycle);
+  if (m.lookup_pending && cycle >= m.lookup_cycle) m.lookup_pending = false;
 
   // block-start trap: training has caught up when the named entry is all that is left to train
   if (m.trap_open && cycle == m.trap_cycle) {

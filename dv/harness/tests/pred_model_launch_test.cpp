@@ -1,3 +1,6 @@
+#include <sys/wait.h>
+#include <unistd.h>
+
 #include <cstdio>
 #include <deque>
 
@@ -308,11 +311,186 @@ static void test_tagged_write_in_launch_cycle(Bench &b) {
   report_model();
 }
 
+// a cold block at start whose jump the back end reports in cycle c + 2 is trained in c + 4, or c + 5 when
+// late, and the block after it traps to trap_target in c + 5 and is trained there unless late. Returns the
+// cycle after the trap, the launch cycle of the first lookup after it, in which the jump's writes are due,
+// or one cycle later when late.
+static uint64_t jump_then_trap(Bench &b, uint64_t start, uint64_t trap_target, bool late) {
+  unsigned idx = b.launch();
+  b.end();
+  Meta meta;
+  Prediction p = b.predict(meta);
+  b.end();
+  b.trap(idx, 0, start);
+  b.end();
+  Training t;
+  b.train_one(t);
+  b.settle();
+
+  EXPECT(next_start() == start);
+  unsigned jump = b.launch();
+  b.end();
+  p = b.predict(meta);
+  EXPECT(!p.hit);
+  b.end();
+  Redirect taken;
+  taken.cause = kMispredict;
+  taken.offset = 2;
+  taken.include = true;
+  taken.kind = kJump;
+  taken.taken = true;
+  taken.br_target = start + 0x100;
+  taken.target = start + 0x100;
+  b.resolve(jump, taken);
+  b.end();
+  unsigned after = b.launch();
+  b.end();
+
+  commit(b.cycle, jump, true);
+  b.released.push_back(jump);
+  b.predict(meta);
+  if (!late) {
+    b.train_one(t);
+    EXPECT(t.btb_we && t.btb.set == btb_set(start));
+  }
+  b.end();
+  b.trap(after, 0, trap_target);
+  b.train_one(t);
+  EXPECT(!late || (t.btb_we && t.btb.set == btb_set(start)));
+  b.end();
+  return b.cycle;
+}
+
+// the trapped block and its successors are trained and every write lands
+static void drain(Bench &b, unsigned idx) {
+  b.end();
+  b.trap(idx, 0, kStart);
+  b.end();
+  Training t;
+  while (!b.released.empty()) {
+    b.train_one(t);
+    b.end();
+  }
+  b.settle();
+}
+
+// the first lookup after a redirect is launched beside the BTB write to its bank, the whole step writes one
+// cycle later and the step behind it follows
+static void test_redirect_lookup_takes_bank(Bench &b) {
+  const uint64_t start = 0x80005040;
+  uint64_t due = jump_then_trap(b, start, start, false);
+  PredictionBubbles before = pred_model_bubbles();
+  Training t;
+  EXPECT(preview_write(due, t) && t.btb_we);
+  unsigned idx = b.launch();
+  PredictionBubbles launched = pred_model_bubbles();
+  EXPECT(launched.redirect_lookups == before.redirect_lookups + 1);
+  EXPECT(launched.lookups_ahead[kException] == before.lookups_ahead[kException] + 1);
+  EXPECT(!preview_write(due, t));
+  EXPECT(preview_write(due + 1, t) && t.btb_we && t.btb.set == btb_set(start));
+  EXPECT(preview_write(due + 2, t) && !t.btb_we && !t.bim.we && t.tage.empty() && !t.ind.we);
+  b.end();
+
+  // the lookup launched beside the write does not see it, the next one does
+  Meta meta;
+  Prediction p = b.predict(meta);
+  EXPECT(!p.hit);
+  b.end();
+  b.trap(idx, 0, start);
+  b.end();
+  idx = b.launch();
+  b.end();
+  p = b.predict(meta);
+  EXPECT(p.hit && p.taken && p.slot[1].kind == kJump);
+  drain(b, idx);
+  EXPECT(pred_model_ok());
+  report_model();
+}
+
+// the first lookup after a redirect in another bank leaves the step in its cycle
+static void test_redirect_lookup_other_bank(Bench &b) {
+  const uint64_t start = 0x80006040;
+  uint64_t due = jump_then_trap(b, start, start + 0x20, false);
+  PredictionBubbles before = pred_model_bubbles();
+  unsigned idx = b.launch();
+  PredictionBubbles launched = pred_model_bubbles();
+  EXPECT(launched.redirect_lookups == before.redirect_lookups + 1);
+  EXPECT(launched.lookups_ahead[kException] == before.lookups_ahead[kException]);
+  Training t;
+  EXPECT(preview_write(due, t) && t.btb_we && t.btb.set == btb_set(start));
+  b.end();
+  Meta meta;
+  b.predict(meta);
+  drain(b, idx);
+  EXPECT(pred_model_ok());
+  report_model();
+}
+
+// a later lookup of the bank is replayed as before: s0 waits beside the write and sees it next cycle
+static void test_second_lookup_replays(Bench &b) {
+  const uint64_t start = 0x80007040;
+  uint64_t due = jump_then_trap(b, start, start - 0x20, true) + 1;
+  PredictionBubbles before = pred_model_bubbles();
+  unsigned first = b.launch();
+  b.end();
+  EXPECT(b.cycle == due);
+  Meta meta;
+  Prediction p = b.predict(meta);
+  EXPECT(!p.hit && p.target == start);
+  Training t;
+  EXPECT(preview_write(due, t) && t.btb_we);
+  b.observe = true;
+  b.end();
+  b.observe = false;
+  PredictionBubbles replayed = pred_model_bubbles();
+  EXPECT(replayed.replays == before.replays + 1);
+  EXPECT(replayed.lookups_ahead[kException] == before.lookups_ahead[kException]);
+  b.launch();
+  b.end();
+  p = b.predict(meta);
+  EXPECT(p.hit && p.taken);
+  drain(b, first);
+  EXPECT(pred_model_ok());
+  report_model();
+}
+
+// a design that replays the first lookup after a redirect instead
+static void replay_after_redirect(Bench &b) {
+  uint64_t due = jump_then_trap(b, 0x80008040, 0x80008040, false);
+  EXPECT(b.cycle == due);
+  b.observe = true;
+  b.end();
+}
+
+// a design that launches that lookup but writes in the same cycle
+static void write_beside_redirect_lookup(Bench &b) {
+  uint64_t due = jump_then_trap(b, 0x80009040, 0x80009040, false);
+  b.launch();
+  Training t;
+  EXPECT(preview_write(due + 1, t) && t.btb_we);
+  btb_write(due, t.btb);
+}
+
+// runs a scenario that must end in a model failure in a copy of this process, so the model stays usable
+static void expect_failure(Bench &b, void (*scenario)(Bench &)) {
+  fflush(stdout);
+  pid_t pid = fork();
+  if (pid == 0) {
+    scenario(b);
+    if (!pred_model_ok()) printf("expected mismatch: %s\n", pred_model_error().c_str());
+    fflush(stdout);
+    _exit(!pred_model_ok() && !failures ? 0 : 1);
+  }
+  int status = 0;
+  EXPECT(pid > 0 && waitpid(pid, &status, 0) == pid && WIFEXITED(status) && WEXITSTATUS(status) == 0);
+}
+
 // s0 waiting beside a BTB write to the bank of its block is a replay, and the block sees the entry next cycle.
 // Waiting beside a counter or tagged write is a failure.
 static void test_btb_write_replays(Bench &b) {
   const uint64_t other = kStart + 0x400;
   EXPECT(btb_set(other) % 4 == btb_set(kStart) % 4);
+  PredictionBubbles initial = pred_model_bubbles();
 
   // a trap moves the chain to a cold block in the same bank, which finds a jump
   unsigned idx = b.launch();
@@ -339,7 +517,7 @@ static void test_btb_write_replays(Bench &b) {
   EXPECT(t.btb_we && t.btb.set == btb_set(other) && t.bim.we == 0);
 
   PredictionBubbles before = pred_model_bubbles();
-  EXPECT(before.replay_writes == 1);
+  EXPECT(before.replay_writes == initial.replay_writes);
   b.observe = true;
   while (b.cycle < step + 2) b.end();
   b.end();
@@ -387,6 +565,11 @@ int main() {
   Bench b;
   test_bimodal_write_in_launch_cycle(b);
   test_tagged_write_in_launch_cycle(b);
+  test_redirect_lookup_takes_bank(b);
+  test_redirect_lookup_other_bank(b);
+  test_second_lookup_replays(b);
+  expect_failure(b, replay_after_redirect);
+  expect_failure(b, write_beside_redirect_lookup);
   test_btb_write_replays(b);
   pred_model_stats(stdout);
   PredictionBubbles s = pred_model_bubbles();
@@ -394,6 +577,8 @@ int main() {
          "read before a write of their launch cycle\n",
          (unsigned long long)s.replays, (unsigned long long)s.replay_writes, (unsigned long long)s.idle_without_cause,
          (unsigned long long)s.read_old_lookups);
+  printf("lookups after a redirect %llu, %llu of them ahead of a BTB write to their bank\n",
+         (unsigned long long)s.redirect_lookups, (unsigned long long)s.lookups_ahead[kException]);
   printf("%s: %d failure(s)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }
