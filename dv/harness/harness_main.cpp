@@ -387,17 +387,17 @@ int main(int argc, char **argv) {
                 (unsigned long long)b.idle_without_cause, (unsigned long long)b.same_bank_launches);
     std::printf("  lookups launched beside a bimodal or tagged write to a row they read %llu (read before the write)\n",
                 (unsigned long long)b.read_old_lookups);
-    uint64_t ahead = 0;
-    for (uint64_t count : b.lookups_ahead) ahead += count;
-    std::printf("lookups after a redirect %llu, of which %llu met a BTB or indirect write to their bank and moved its "
-                "training step one cycle later\n",
-                (unsigned long long)b.redirect_lookups, (unsigned long long)ahead);
+    uint64_t holds = 0;
+    for (uint64_t count : b.training_holds) holds += count;
+    std::printf("lookups after a redirect %llu, of which %llu met a BTB or indirect write to their bank and held "
+                "training for a cycle\n",
+                (unsigned long long)b.redirect_lookups, (unsigned long long)holds);
     std::printf("  by redirect cause      mispredict %llu, exception %llu, interrupt %llu, FENCE.I %llu, SFENCE.VMA %llu, "
                 "context %llu, correction %llu\n",
-                (unsigned long long)b.lookups_ahead[0], (unsigned long long)b.lookups_ahead[1],
-                (unsigned long long)b.lookups_ahead[2], (unsigned long long)b.lookups_ahead[4],
-                (unsigned long long)b.lookups_ahead[5], (unsigned long long)b.lookups_ahead[6],
-                (unsigned long long)b.lookups_ahead[7]);
+                (unsigned long long)b.training_holds[0], (unsigned long long)b.training_holds[1],
+                (unsigned long long)b.training_holds[2], (unsigned long long)b.training_holds[4],
+                (unsigned long long)b.training_holds[5], (unsigned long long)b.training_holds[6],
+                (unsigned long long)b.training_holds[7]);
     if (b.successor_observed)
       std::printf("successor-table hits     %llu (cycles in which s0 wrote a block from the successor table)\n",
                   (unsigned long long)b.successor_hits);

@@ -128,10 +128,11 @@ struct Model {
   bool redirect_cycle_valid = false;
   uint64_t redirect_cycle = 0;
 
-  // first lookup after a redirect, which takes its bank from training
-  bool lookup_pending = false;
-  uint64_t lookup_cycle = 0;
-  unsigned lookup_cause = 0;
+  // first lookup after a redirect, which holds training when its bank is written
+  bool hold_pending = false;
+  uint64_t hold_cycle = 0;
+  unsigned hold_cause = 0;
+  uint64_t hold_target = 0;
 
   // bubble and replay measure
   std::vector<TakenRecord> taken = std::vector<TakenRecord>(64);
@@ -486,12 +487,6 @@ void classify_cycle(Model &m, uint64_t cycle) {
   }
   bool redirected = m.redirect_cycle_valid && m.redirect_cycle == cycle;
   if (!m.started || m.halted || redirected) return;
-  if (m.lookup_pending && m.lookup_cycle == cycle && !now.full && !now.override && m.chain_known &&
-      now.replay_bank == bank_of(m.chain_start))
-    fail(cycle, -1, m.chain_start, "s0 write",
-         "first lookup after the redirect launched, the training writes to bank " + std::to_string(now.replay_bank) +
-             " one cycle later",
-         "s0 idle beside those writes (lookup replayed)");
 
   TakenRecord *open = m.interval_open ? &m.taken[m.open_idx] : nullptr;
   if (now.full) {
@@ -519,25 +514,29 @@ void release_one(Model &m, uint64_t cycle) {
   m.inflight--;
 }
 
-// The first lookup after a redirect is launched beside a BTB or indirect write to its bank. The whole
-// training step due in that cycle then writes one cycle later, and the steps behind it keep their order.
-void give_way(Model &m, uint64_t cycle, uint64_t start) {
-  m.lookup_pending = false;
+// In the cycle after a redirect, a step due with a BTB or indirect write to the bank of the redirect target
+// is held for the lookup of the target, whether or not s0 writes it. Every step already taken then writes one
+// cycle later. The first call of each cycle decides, because the writes and the training step depend on it.
+void settle_hold(Model &m, uint64_t cycle) {
+  if (!m.hold_pending || cycle < m.hold_cycle) return;
+  m.hold_pending = false;
+  if (cycle != m.hold_cycle) return;
   m.bubbles.redirect_lookups++;
   auto due = std::find_if(m.writes.begin(), m.writes.end(), [&](const PendingWrite &w) { return w.land == cycle; });
-  if (due == m.writes.end() || !(due->t.btb_we || due->t.ind.we) || bank_of(due->start) != bank_of(start)) return;
-  m.bubbles.lookups_ahead[m.lookup_cause]++;
+  if (due == m.writes.end() || !(due->t.btb_we || due->t.ind.we) || bank_of(due->start) != bank_of(m.hold_target))
+    return;
+  m.bubbles.training_holds[m.hold_cause]++;
   uint64_t next = cycle + 1;
   for (auto w = due; w != m.writes.end() && w->land < next; ++w) w->land = next++;
 }
 
-// a write in a cycle without a due step, most often one that should have waited for such a lookup
+// a write in a cycle without a due step, most often one that training should have held
 void unexpected_write(Model &m, uint64_t cycle, const std::string &field, const std::string &seen) {
   for (const PendingWrite &w : m.writes)
     if (w.first_land == cycle && w.land > cycle) {
       fail(cycle, w.idx, w.start, field,
            "no write, the step writes in cycle " + std::to_string(w.land) +
-               " because a step gave way to the first lookup after a redirect",
+               " because training was held for the first lookup after a redirect",
            seen);
       return;
     }
@@ -567,7 +566,7 @@ void reset_control(Model &m) {
   m.chain_start = m.boot_addr;
   m.halted = false;
   m.redirect_cycle_valid = false;
-  m.lookup_pending = false;
+  m.hold_pending = false;
   for (TakenRecord &r : m.taken) r = TakenRecord();
   m.interval_open = false;
   m.now = CycleState();
@@ -940,6 +939,7 @@ void boot(uint64_t addr) {
 }
 
 void pipe_state(uint64_t cycle, bool s0_write, bool override, bool full) {
+  settle_hold(model(), cycle);
   CycleState &now = cycle_state(model(), cycle);
   now.flags_seen = true;
   now.s0_write = s0_write;
@@ -949,6 +949,7 @@ void pipe_state(uint64_t cycle, bool s0_write, bool override, bool full) {
 
 void commit(uint64_t cycle, unsigned idx, bool last) {
   Model &m = model();
+  settle_hold(m, cycle);
   if (!in_flight(m, idx) || !m.predicted[idx]) {
     fail(cycle, idx, 0, "commit", "entry in flight", "entry " + std::to_string(idx));
     return;
@@ -962,9 +963,11 @@ void redirect(uint64_t cycle, const Redirect &given) {
   m.redirect_cycle_valid = true;
   m.redirect_cycle = cycle;
   m.stats.redirects++;
-  m.lookup_pending = given.cause != kDebugHalt;
-  m.lookup_cycle = cycle + 1;
-  m.lookup_cause = given.cause & 7;
+  settle_hold(m, cycle);
+  m.hold_pending = given.cause != kDebugHalt;
+  m.hold_cycle = cycle + 1;
+  m.hold_cause = given.cause & 7;
+  m.hold_target = given.target & kVaMask;
   close_interval(m, true);
 
   Redirect r = given;
@@ -1043,6 +1046,7 @@ void redirect(uint64_t cycle, const Redirect &given) {
 
 void s1(uint64_t cycle, unsigned idx, const Prediction &seen, const Meta &seen_meta) {
   Model &m = model();
+  settle_hold(m, cycle);
   if (m.redirect_cycle_valid && m.redirect_cycle == cycle) return;
   if (m.awaiting_s1.empty() || m.awaiting_s1.front() != idx) {
     fail(cycle, idx, 0, "s1 index", m.awaiting_s1.empty() ? "no block" : std::to_string(m.awaiting_s1.front()),
@@ -1139,6 +1143,7 @@ void s1(uint64_t cycle, unsigned idx, const Prediction &seen, const Meta &seen_m
 
 void s0(uint64_t cycle, unsigned idx, uint64_t start, unsigned snap_ptr, uint64_t snap_top, bool override) {
   Model &m = model();
+  settle_hold(m, cycle);
   if (override) return;
   if (m.redirect_cycle_valid && m.redirect_cycle == cycle) return;
   if (m.halted) {
@@ -1155,8 +1160,6 @@ void s0(uint64_t cycle, unsigned idx, uint64_t start, unsigned snap_ptr, uint64_
     fail(cycle, idx, start, "s0 write", "room in the FTQ", "write into a full FTQ");
     return;
   }
-  if (m.lookup_pending && m.lookup_cycle == cycle) give_way(m, cycle, m.chain_known ? m.chain_start : start);
-
   m.trap_watch[idx] = -1;
   if (m.trap_open && m.trap_caught_up && cycle == m.trap_cycle + 1 && idx == (m.trap_idx + 1) % m.depth)
     m.trap_watch[idx] = int(m.trap_kind);
@@ -1181,6 +1184,7 @@ void s0(uint64_t cycle, unsigned idx, uint64_t start, unsigned snap_ptr, uint64_
 
 void train(uint64_t cycle, unsigned idx, uint64_t start) {
   Model &m = model();
+  settle_hold(m, cycle);
   if (m.released.empty()) {
     fail(cycle, idx, start, "training step", "released entry", "entry " + std::to_string(idx) + " not released");
     return;
@@ -1220,6 +1224,7 @@ void train(uint64_t cycle, unsigned idx, uint64_t start) {
 
 void btb_write(uint64_t cycle, const BtbWrite &seen) {
   Model &m = model();
+  settle_hold(m, cycle);
   if (trace_writes())
     printf("pred_trace: cycle %" PRIu64 " btb write set %u way %u tag 0x%x ft %u slot0 %u/%u/%u slot1 %u/%u/%u\n", cycle,
            seen.set, seen.way, seen.entry.tag, seen.entry.ft, seen.entry.slot[0].valid, seen.entry.slot[0].kind,
@@ -1241,6 +1246,7 @@ void btb_write(uint64_t cycle, const BtbWrite &seen) {
 
 void bim_write(uint64_t cycle, const BimWrite &seen) {
   Model &m = model();
+  settle_hold(m, cycle);
   for (auto &w : m.writes) {
     if (w.land != cycle) continue;
     if (!w.t.bim.we) break;
@@ -1259,6 +1265,7 @@ void bim_write(uint64_t cycle, const BimWrite &seen) {
 
 void tage_write(uint64_t cycle, const TageWrite &seen) {
   Model &m = model();
+  settle_hold(m, cycle);
   if (trace_writes())
     printf("pred_trace: cycle %" PRIu64 " tage write table %u slot %u idx %u tag %u ctr %u u %u\n", cycle, seen.table,
            seen.slot, seen.index, seen.entry.tag, seen.entry.ctr, seen.entry.u);
@@ -1288,6 +1295,7 @@ void tage_write(uint64_t cycle, const TageWrite &seen) {
 
 void ind_write(uint64_t cycle, const IndWrite &seen) {
   Model &m = model();
+  settle_hold(m, cycle);
   if (trace_writes())
     printf("pred_trace: cycle %" PRIu64 " indirect write idx %u tag %u target 0x%" PRIx64 "\n", cycle, seen.index,
            seen.entry.tag, seen.entry.target);
@@ -1316,8 +1324,8 @@ void successor_hit(uint64_t cycle) {
 void cycle_end(uint64_t cycle) {
   Model &m = model();
 
+  settle_hold(m, cycle);
   classify_cycle(m, cycle);
-  if (m.lookup_pending && cycle >= m.lookup_cycle) m.lookup_pending = false;
 
   // block-start trap: training has caught up when the named entry is all that is left to train
   if (m.trap_open && cycle == m.trap_cycle) {
@@ -1349,8 +1357,10 @@ void cycle_end(uint64_t cycle) {
   if (cycle >= 1) apply_landed(m, cycle - 1);
 }
 
+// a preview may look ahead, so only a preview of the hold cycle itself decides the hold
 bool preview_s1(uint64_t cycle, unsigned &idx, uint64_t &start, Prediction &p, Meta &meta) {
   Model &m = model();
+  if (cycle == m.hold_cycle) settle_hold(m, cycle);
   if (m.awaiting_s1.empty()) return false;
   if (cycle >= 2) apply_landed(m, cycle - 2);
   idx = m.awaiting_s1.front();
@@ -1361,6 +1371,7 @@ bool preview_s1(uint64_t cycle, unsigned &idx, uint64_t &start, Prediction &p, M
 }
 
 bool preview_write(uint64_t cycle, Training &t) {
+  if (cycle == model().hold_cycle) settle_hold(model(), cycle);
   for (const auto &w : model().writes)
     if (w.land == cycle) {
       t = w.t;

@@ -13,8 +13,8 @@ std::string pred_model_error();
 void pred_model_stats(FILE *out);
 
 // prediction bubbles per taken block and lookups replayed behind training writes. Only BTB and indirect
-// writes replay a lookup of their bank, bimodal and tagged writes never do, and the first lookup after a
-// redirect is never replayed.
+// writes replay a lookup of their bank, bimodal and tagged writes never do, and such a write holds training
+// instead when it meets the first lookup after a redirect.
 struct PredictionBubbles {
   uint64_t micro_taken = 0;
   uint64_t micro_bubbles = 0;
@@ -33,10 +33,10 @@ struct PredictionBubbles {
   uint64_t same_bank_launches = 0;
   uint64_t read_old_lookups = 0;
 
-  // first lookups after a redirect, and by redirect cause those launched beside a BTB or indirect write to
-  // their bank, whose training step then wrote one cycle later
+  // first lookups after a redirect other than a debug halt, and by redirect cause those that met a BTB or
+  // indirect write to their bank and held training for a cycle
   uint64_t redirect_lookups = 0;
-  uint64_t lookups_ahead[8] = {};
+  uint64_t training_holds[8] = {};
 
   // main-BTB taken blocks split by where the direction of their taken slot came from
   uint64_t main_tagged_taken = 0;

@@ -176,10 +176,10 @@ int main(int argc, char **argv) {
   pred_model_stats(stdout);
   printf("redirects %lu, commits %lu\n", redirects, commits);
   PredictionBubbles b = pred_model_bubbles();
-  uint64_t ahead = 0;
-  for (uint64_t count : b.lookups_ahead) ahead += count;
-  printf("lookups after a redirect %llu, %llu of them ahead of a BTB or indirect write to their bank\n",
-         (unsigned long long)b.redirect_lookups, (unsigned long long)ahead);
+  uint64_t holds = 0;
+  for (uint64_t count : b.training_holds) holds += count;
+  printf("lookups after a redirect %llu, %llu of them held training for a BTB or indirect write to their bank\n",
+         (unsigned long long)b.redirect_lookups, (unsigned long long)holds);
   if (!pred_model_ok()) printf("model: %s\n", pred_model_error().c_str());
   printf("%s\n", pred_model_ok() ? "PASS" : "FAIL");
   return pred_model_ok() ? 0 : 1;

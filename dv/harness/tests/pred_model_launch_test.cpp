@@ -312,10 +312,9 @@ static void test_tagged_write_in_launch_cycle(Bench &b) {
 }
 
 // a cold block at start whose jump the back end reports in cycle c + 2 is trained in c + 4, or c + 5 when
-// late, and the block after it traps to trap_target in c + 5 and is trained there unless late. Returns the
-// cycle after the trap, the launch cycle of the first lookup after it, in which the jump's writes are due,
-// or one cycle later when late.
-static uint64_t jump_then_trap(Bench &b, uint64_t start, uint64_t trap_target, bool late) {
+// late, and the block after it traps to trap_target in c + 5 and is trained there when train_trapped is set.
+// Returns the cycle after the trap, in which the jump's writes are due, or one cycle earlier when late.
+static uint64_t jump_then_trap(Bench &b, uint64_t start, uint64_t trap_target, bool late, bool train_trapped) {
   unsigned idx = b.launch();
   b.end();
   Meta meta;
@@ -355,8 +354,10 @@ static uint64_t jump_then_trap(Bench &b, uint64_t start, uint64_t trap_target, b
   }
   b.end();
   b.trap(after, 0, trap_target);
-  b.train_one(t);
-  EXPECT(!late || (t.btb_we && t.btb.set == btb_set(start)));
+  if (late || train_trapped) {
+    b.train_one(t);
+    EXPECT(!late || (t.btb_we && t.btb.set == btb_set(start)));
+  }
   b.end();
   return b.cycle;
 }
@@ -378,14 +379,13 @@ static void drain(Bench &b, unsigned idx) {
 // cycle later and the step behind it follows
 static void test_redirect_lookup_takes_bank(Bench &b) {
   const uint64_t start = 0x80005040;
-  uint64_t due = jump_then_trap(b, start, start, false);
+  uint64_t due = jump_then_trap(b, start, start, false, true);
   PredictionBubbles before = pred_model_bubbles();
   Training t;
-  EXPECT(preview_write(due, t) && t.btb_we);
   unsigned idx = b.launch();
   PredictionBubbles launched = pred_model_bubbles();
   EXPECT(launched.redirect_lookups == before.redirect_lookups + 1);
-  EXPECT(launched.lookups_ahead[kException] == before.lookups_ahead[kException] + 1);
+  EXPECT(launched.training_holds[kException] == before.training_holds[kException] + 1);
   EXPECT(!preview_write(due, t));
   EXPECT(preview_write(due + 1, t) && t.btb_we && t.btb.set == btb_set(start));
   EXPECT(preview_write(due + 2, t) && !t.btb_we && !t.bim.we && t.tage.empty() && !t.ind.we);
@@ -410,12 +410,12 @@ static void test_redirect_lookup_takes_bank(Bench &b) {
 // the first lookup after a redirect in another bank leaves the step in its cycle
 static void test_redirect_lookup_other_bank(Bench &b) {
   const uint64_t start = 0x80006040;
-  uint64_t due = jump_then_trap(b, start, start + 0x20, false);
+  uint64_t due = jump_then_trap(b, start, start + 0x20, false, true);
   PredictionBubbles before = pred_model_bubbles();
   unsigned idx = b.launch();
   PredictionBubbles launched = pred_model_bubbles();
   EXPECT(launched.redirect_lookups == before.redirect_lookups + 1);
-  EXPECT(launched.lookups_ahead[kException] == before.lookups_ahead[kException]);
+  EXPECT(launched.training_holds[kException] == before.training_holds[kException]);
   Training t;
   EXPECT(preview_write(due, t) && t.btb_we && t.btb.set == btb_set(start));
   b.end();
@@ -429,7 +429,7 @@ static void test_redirect_lookup_other_bank(Bench &b) {
 // a later lookup of the bank is replayed as before: s0 waits beside the write and sees it next cycle
 static void test_second_lookup_replays(Bench &b) {
   const uint64_t start = 0x80007040;
-  uint64_t due = jump_then_trap(b, start, start - 0x20, true) + 1;
+  uint64_t due = jump_then_trap(b, start, start - 0x20, true, false) + 1;
   PredictionBubbles before = pred_model_bubbles();
   unsigned first = b.launch();
   b.end();
@@ -444,7 +444,7 @@ static void test_second_lookup_replays(Bench &b) {
   b.observe = false;
   PredictionBubbles replayed = pred_model_bubbles();
   EXPECT(replayed.replays == before.replays + 1);
-  EXPECT(replayed.lookups_ahead[kException] == before.lookups_ahead[kException]);
+  EXPECT(replayed.training_holds[kException] == before.training_holds[kException]);
   b.launch();
   b.end();
   p = b.predict(meta);
@@ -454,19 +454,78 @@ static void test_second_lookup_replays(Bench &b) {
   report_model();
 }
 
+// training is held whether or not s0 writes the target in that cycle, and a later lookup of the bank
+// meets the held write under the replay rule
+static void test_hold_without_launch(Bench &b) {
+  const uint64_t start = 0x8000a040;
+  uint64_t due = jump_then_trap(b, start, start, false, true);
+  PredictionBubbles before = pred_model_bubbles();
+  Training t;
+  b.observe = true;
+  b.end();
+  EXPECT(pred_model_bubbles().training_holds[kException] == before.training_holds[kException] + 1);
+  EXPECT(preview_write(due + 1, t) && t.btb_we);
+  b.end();
+  b.observe = false;
+  EXPECT(pred_model_bubbles().replays == before.replays + 1);
+  unsigned idx = b.launch();
+  b.end();
+  Meta meta;
+  Prediction p = b.predict(meta);
+  EXPECT(p.hit && p.taken);
+  drain(b, idx);
+  EXPECT(pred_model_ok());
+  report_model();
+}
+
+// a held step is held again by a second redirect to its bank in the cycle it now writes
+static void test_held_twice(Bench &b) {
+  const uint64_t start = 0x8000b040;
+  uint64_t due = jump_then_trap(b, start, start, false, false);
+  PredictionBubbles before = pred_model_bubbles();
+  unsigned trapped = b.released.back();
+  Redirect r;
+  r.cause = kInterrupt;
+  r.idx = trapped;
+  r.offset = 0;
+  r.target = start;
+  redirect(b.cycle, r);
+  b.next_idx = (trapped + 1) % kDepth;
+  Training t;
+  EXPECT(!preview_write(due, t));
+  b.end();
+  unsigned idx = b.launch();
+  PredictionBubbles held = pred_model_bubbles();
+  EXPECT(held.redirect_lookups == before.redirect_lookups + 2);
+  EXPECT(held.training_holds[kException] == before.training_holds[kException] + 1);
+  EXPECT(held.training_holds[kInterrupt] == before.training_holds[kInterrupt] + 1);
+  EXPECT(!preview_write(due + 1, t) && preview_write(due + 2, t) && t.btb_we && t.btb.set == btb_set(start));
+  b.end();
+  Meta meta;
+  Prediction p = b.predict(meta);
+  EXPECT(!p.hit);
+  drain(b, idx);
+  EXPECT(pred_model_ok());
+  report_model();
+}
+
 // a design that replays the first lookup after a redirect instead
 static void replay_after_redirect(Bench &b) {
-  uint64_t due = jump_then_trap(b, 0x80008040, 0x80008040, false);
-  EXPECT(b.cycle == due);
+  uint64_t due = jump_then_trap(b, 0x80008040, 0x80008040, false, true);
+  Training t;
+  EXPECT(!preview_write(due, t));
+  EXPECT(preview_write(due + 1, t) && t.btb_we);
+  btb_write(due, t.btb);
   b.observe = true;
   b.end();
 }
 
 // a design that launches that lookup but writes in the same cycle
 static void write_beside_redirect_lookup(Bench &b) {
-  uint64_t due = jump_then_trap(b, 0x80009040, 0x80009040, false);
+  uint64_t due = jump_then_trap(b, 0x80009040, 0x80009040, false, true);
   b.launch();
   Training t;
+  EXPECT(!preview_write(due, t));
   EXPECT(preview_write(due + 1, t) && t.btb_we);
   btb_write(due, t.btb);
 }
@@ -568,6 +627,8 @@ int main() {
   test_redirect_lookup_takes_bank(b);
   test_redirect_lookup_other_bank(b);
   test_second_lookup_replays(b);
+  test_hold_without_launch(b);
+  test_held_twice(b);
   expect_failure(b, replay_after_redirect);
   expect_failure(b, write_beside_redirect_lookup);
   test_btb_write_replays(b);
@@ -577,8 +638,9 @@ int main() {
          "read before a write of their launch cycle\n",
          (unsigned long long)s.replays, (unsigned long long)s.replay_writes, (unsigned long long)s.idle_without_cause,
          (unsigned long long)s.read_old_lookups);
-  printf("lookups after a redirect %llu, %llu of them ahead of a BTB write to their bank\n",
-         (unsigned long long)s.redirect_lookups, (unsigned long long)s.lookups_ahead[kException]);
+  printf("lookups after a redirect %llu, %llu of them held training for a BTB write to their bank\n",
+         (unsigned long long)s.redirect_lookups,
+         (unsigned long long)(s.training_holds[kException] + s.training_holds[kInterrupt]));
   printf("%s: %d failure(s)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }
