@@ -27,6 +27,7 @@ struct Ras {
 struct PendingWrite {
   uint64_t land = 0;
   uint64_t first_land = 0;
+  int held_by = -1;
   unsigned idx = 0;
   uint64_t start = 0;
   Training t;
@@ -527,16 +528,21 @@ void settle_hold(Model &m, uint64_t cycle) {
     return;
   m.bubbles.training_holds[m.hold_cause]++;
   uint64_t next = cycle + 1;
-  for (auto w = due; w != m.writes.end() && w->land < next; ++w) w->land = next++;
+  for (auto w = due; w != m.writes.end() && w->land < next; ++w) {
+    w->land = next++;
+    w->held_by = int(m.hold_cause);
+  }
 }
 
 // a write in a cycle without a due step, most often one that training should have held
 void unexpected_write(Model &m, uint64_t cycle, const std::string &field, const std::string &seen) {
+  static const char *const causes[] = {"mispredict", "exception", "interrupt", "debug halt",
+                                       "FENCE.I",    "SFENCE.VMA", "context",   "correction"};
   for (const PendingWrite &w : m.writes)
-    if (w.first_land == cycle && w.land > cycle) {
+    if (w.first_land == cycle && w.land > cycle && w.held_by >= 0) {
       fail(cycle, w.idx, w.start, field,
            "no write, the step writes in cycle " + std::to_string(w.land) +
-               " because training was held for the first lookup after a redirect",
+               " because training was held for the first lookup after the " + causes[w.held_by] + " redirect",
            seen);
       return;
     }
