@@ -696,15 +696,24 @@ Training
 
 The training pointer visits committed entries in order, one per cycle at most.
 The training step of the entry taken in cycle t writes the BTB, bimodal,
-tagged and indirect arrays in cycle t + 2. A lookup launched in a cycle after
-the write sees it. Every write of one step lies in the bank S[6:5] of its
-block. When a cycle holds a BTB or indirect-table write and a lookup of the
-same bank, the writes of that cycle are done and the lookup is launched again
-in the next cycle. A bimodal or tagged-table write never delays a lookup. A
-lookup launched in the cycle of such a write reads every counter and entry as
-it was before that write, including the one being written. A lookup
-therefore sees exactly the writes of the cycles before its launch. The launch
-cycle of a block is the cycle before its final prediction.
+tagged and indirect arrays in cycle t + 2, or later when the first lookup after
+a redirect takes precedence (below). A lookup launched in a cycle after the
+write sees it. Every write of one step lies in the bank S[6:5] of its block.
+When a cycle holds a BTB or indirect-table write and a lookup of the same bank,
+the writes of that cycle are done and the lookup is launched again in the next
+cycle. A bimodal or tagged-table write never delays a lookup. A lookup launched
+in the cycle of such a write reads every counter and entry as it was before
+that write, including the one being written. The launch cycle of a block is the
+cycle before its final prediction.
+
+The lookup launched in the cycle after a redirect is applied takes precedence
+over training. When it falls on the bank S[6:5] of a BTB or indirect-table
+write of that cycle, the lookup is launched, and the whole training step of
+that cycle, whose array writes all lie in that bank, is done one cycle later
+instead. Steps write in order, one per cycle, so every step already taken
+writes one cycle later too. In every other cycle the writes are done and the
+lookup of their bank is launched again in the next cycle. A lookup therefore
+sees exactly the writes of the cycles before its launch.
 
 Training uses only what the entry recorded at prediction time, never a new
 array read:
@@ -897,6 +906,8 @@ predecode correction for a block that an        dropped
 applied redirect flushes
 BTB or indirect-table write and a lookup of     the writes are done, the lookup is launched again next cycle
 its bank
+BTB or indirect-table write and the first       the lookup is launched, the training step is done one cycle
+lookup after a redirect, of its bank            later
 bimodal or tagged-table write and a lookup      both are done, the lookup reads the contents from before the
                                                 write
 fill write and fetch read of one data macro     the fill is written, and a fetch that hits in that way reads

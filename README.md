@@ -148,6 +148,7 @@ high and no mispredict.
 | branch MPKI, calltree | result only | 22.2 (39.7 with the bimodal base alone) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | branch MPKI, switch dispatch and function-table calls | result only | 43.1, mostly indirect calls of which half are random | `--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70` |
 | micro-ops per cycle, calltree | result only | 0.98 | calltree |
+| micro-ops per cycle, decoder path, RVC-dense fall-through loop in which 63 of 64 blocks end inside a 32-bit instruction | result only | 3.74 (3.76 sustained), 7,689 decoded blocks of 15 micro-ops in 30,817 cycles | `--elf obj/cases/rvc_straddle_decode.elf --seed 1 --ready 100` |
 | lookups replayed by a BTB or indirect-table write | result only | 3 in 149 cycles with such a write (uoc_half), 35 in 794 (calltree), where 207 further lookups read a bimodal or tagged row in the cycle of its write | same lines |
 | block-start traps, exception and interrupt redirects at offset 0 with training caught up | result only | 443, 463 and 448 of 480 traps (`trap_block_starts`), of which the next entry's training step wrote an array in 258, 258 and 265, and 63 of 98 redirects at offset 0 (`exception_interrupt_block_start`) | `--elf obj/cases/trap_block_starts.elf --seed 1 --ready 100 --resolve 2:12 --expect-block-start-traps 350` and the two lines after it, `--elf obj/cases/exception_interrupt_block_start.elf --seed 9 --ready 100 --resolve 2:12 --interrupts 40 --debug-halts 10 --expect-block-start-traps 40` |
 | line and branch coverage of the RTL | 90% | 98.0% of lines and 96.7% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
@@ -216,6 +217,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | micro-op cache hit rate 7.40% on `uoc_half_straight_head4` and 0.00% on `uoc_half_rvc_fused` (target 95%) | not analysed. Packed six micro-ops to a line, the two loops need 289 and 266 lines with at most six in a set, so both would fit. Every block of both loops falls through to the next, and a fall-through block after a decoded block is decoded too, so one miss can take the rest of an iteration to the decoder. Listed as failing runs |
 | sustained delivery of 3.27 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.55 on 128 blocks of 8 with gaps, two loops that do not fit the micro-op cache (targets 3.7 and 5.4) | the loops need 577 lines and 257 lines in 32 sets, of which at most 67% and 75% can stay resident, and the micro-op cache streamed 44% and 50% of their blocks. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
 | redirect latency on a micro-op cache hit over 5 cycles in seven runs with `--expect-hit-latency 5`: `--random 20000 --seed 5` (worst 7), `--random 20000 --seed 6 --ready 60 --resolve 2:12` (9), `--random 5000 --seed 7 --interrupts 20 --debug-halts 5` (7), `--random 5000 --seed 8 --reset-at 1500,4000` (7), `--random 5000 --seed 9 --axi-errors 4` (7), `--random 5000 --seed 32 --fill-at-redirect` (6) and `--random 20000 --seed 41 --ready 70 --resolve 8:40` (7) | of the 20 slow hit redirects, 15 reached the decision two to four cycles late, with s0 on time, after an AXI fill to another I-cache set ended in the cycle after the redirect. The other 5, all exception or context redirects, wrote s0 one cycle late, each after a BTB or indirect-table write to the bank of the target in the cycle in which s0 would have written it. No redirect was excluded for a walk. Every redirect of the delivery and calltree runs takes 5. Listed as failing runs |
+| `redirect_meets_training` and `rvc_straddle_decode` fail, and so do 73 harness lines of `make test` that are not listed as failing, all stopped by the prediction model | the model holds the training step due in the cycle after a redirect when that step writes the BTB or indirect table in the bank of the redirect target, as the interface specification requires, and this RTL still writes in that cycle and launches the lookup again. Of the 86 failing lines, 77 stop after a predecode correction, mostly at the first passes of a loop or at the closing self-loop, 3 after a context change and 2 after an exception. The four `--parity-flips` lines abort in the final check of the flip module instead, which hides the model's message. Before the model followed the rule, 103 of the 600 exception redirects of `redirect_meets_training` met such a write and took 6 cycles to a micro-op cache hit. The two new lines are listed as failing runs |
 | the whole design misses 400 MHz at the slow corner by 4,688.1 ps before placement, with 2,110,691 cells (`make synth`) | the timing of the merged design has not been worked on. The 20 worst endpoints all lie on paths from a register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into that stage, and most cells are flop arrays behind wide multiplexers (micro-op cache tags, FTQ, micro-op queue, I-cache tags). The path from `satp_i` through the ITLB into the I-cache, the worst before the merge, is not among them. `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. The last run took 52 minutes (45 in Yosys) with the CI run beside it |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
@@ -226,7 +228,7 @@ runs, none of which fails a test:
 
 | weakness | effect |
 | --- | --- |
-| a 32-bit instruction completed from the next block goes to the decoder as its own group | one extra cycle per straddling block on the decoder path |
+| a 32-bit instruction completed from the next block goes to the decoder as its own group | one extra cycle per straddling block on the decoder path, about four cycles for each 15-micro-op block of `rvc_straddle_decode` |
 | an illegal instruction ends its block and carries its own prediction fields, which are 0 unless it was the block's last instruction | the fault micro-op is still precise |
 | the FTQ trusts the back end to commit in order and to name live entries | only the bound checker catches a protocol error |
 | training uses the FTQ metadata row read in the cycle before, so an entry must not be released in or before the cycle of its s1 write | the interface allows no such release, because a redirect or commit names a delivered micro-op; `a_train_meta_fresh` checks it in simulation, and the FTQ proofs cover only the read address, since the property with the s1 write did not finish an induction step in 5 minutes |
