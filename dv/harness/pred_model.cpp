@@ -26,6 +26,8 @@ struct Ras {
 
 struct PendingWrite {
   uint64_t land = 0;
+  uint64_t first_land = 0;
+  int held_by = -1;
   unsigned idx = 0;
   uint64_t start = 0;
   Training t;
@@ -126,6 +128,12 @@ struct Model {
   bool halted = false;
   bool redirect_cycle_valid = false;
   uint64_t redirect_cycle = 0;
+
+  // first lookup after a redirect, which holds training when its bank is written
+  bool hold_pending = false;
+  uint64_t hold_cycle = 0;
+  unsigned hold_cause = 0;
+  uint64_t hold_target = 0;
 
   // bubble and replay measure
   std::vector<TakenRecord> taken = std::vector<TakenRecord>(64);
@@ -507,6 +515,40 @@ void release_one(Model &m, uint64_t cycle) {
   m.inflight--;
 }
 
+// In the cycle after a redirect, a step due with a BTB or indirect write to the bank of the redirect target
+// is held for the lookup of the target, whether or not s0 writes it. Every step already taken then writes one
+// cycle later. The first call of each cycle decides, because the writes and the training step depend on it.
+void settle_hold(Model &m, uint64_t cycle) {
+  if (!m.hold_pending || cycle < m.hold_cycle) return;
+  m.hold_pending = false;
+  if (cycle != m.hold_cycle) return;
+  m.bubbles.redirect_lookups++;
+  auto due = std::find_if(m.writes.begin(), m.writes.end(), [&](const PendingWrite &w) { return w.land == cycle; });
+  if (due == m.writes.end() || !(due->t.btb_we || due->t.ind.we) || bank_of(due->start) != bank_of(m.hold_target))
+    return;
+  m.bubbles.training_holds[m.hold_cause]++;
+  uint64_t next = cycle + 1;
+  for (auto w = due; w != m.writes.end() && w->land < next; ++w) {
+    w->land = next++;
+    w->held_by = int(m.hold_cause);
+  }
+}
+
+// a write in a cycle without a due step, most often one that training should have held
+void unexpected_write(Model &m, uint64_t cycle, const std::string &field, const std::string &seen) {
+  static const char *const causes[] = {"mispredict", "exception", "interrupt", "debug halt",
+                                       "FENCE.I",    "SFENCE.VMA", "context",   "correction"};
+  for (const PendingWrite &w : m.writes)
+    if (w.first_land == cycle && w.land > cycle && w.held_by >= 0) {
+      fail(cycle, w.idx, w.start, field,
+           "no write, the step writes in cycle " + std::to_string(w.land) +
+               " because training was held for the first lookup after the " + causes[w.held_by] + " redirect",
+           seen);
+      return;
+    }
+  fail(cycle, -1, 0, field, "no write", seen);
+}
+
 void reset_control(Model &m) {
   for (auto &set : m.btb_valid)
     for (bool &v : set) v = false;
@@ -530,6 +572,7 @@ void reset_control(Model &m) {
   m.chain_start = m.boot_addr;
   m.halted = false;
   m.redirect_cycle_valid = false;
+  m.hold_pending = false;
   for (TakenRecord &r : m.taken) r = TakenRecord();
   m.interval_open = false;
   m.now = CycleState();
@@ -902,6 +945,7 @@ void boot(uint64_t addr) {
 }
 
 void pipe_state(uint64_t cycle, bool s0_write, bool override, bool full) {
+  settle_hold(model(), cycle);
   CycleState &now = cycle_state(model(), cycle);
   now.flags_seen = true;
   now.s0_write = s0_write;
@@ -911,6 +955,7 @@ void pipe_state(uint64_t cycle, bool s0_write, bool override, bool full) {
 
 void commit(uint64_t cycle, unsigned idx, bool last) {
   Model &m = model();
+  settle_hold(m, cycle);
   if (!in_flight(m, idx) || !m.predicted[idx]) {
     fail(cycle, idx, 0, "commit", "entry in flight", "entry " + std::to_string(idx));
     return;
@@ -924,6 +969,11 @@ void redirect(uint64_t cycle, const Redirect &given) {
   m.redirect_cycle_valid = true;
   m.redirect_cycle = cycle;
   m.stats.redirects++;
+  settle_hold(m, cycle);
+  m.hold_pending = given.cause != kDebugHalt;
+  m.hold_cycle = cycle + 1;
+  m.hold_cause = given.cause & 7;
+  m.hold_target = given.target & kVaMask;
   close_interval(m, true);
 
   Redirect r = given;
@@ -1002,6 +1052,7 @@ void redirect(uint64_t cycle, const Redirect &given) {
 
 void s1(uint64_t cycle, unsigned idx, const Prediction &seen, const Meta &seen_meta) {
   Model &m = model();
+  settle_hold(m, cycle);
   if (m.redirect_cycle_valid && m.redirect_cycle == cycle) return;
   if (m.awaiting_s1.empty() || m.awaiting_s1.front() != idx) {
     fail(cycle, idx, 0, "s1 index", m.awaiting_s1.empty() ? "no block" : std::to_string(m.awaiting_s1.front()),
@@ -1098,6 +1149,7 @@ void s1(uint64_t cycle, unsigned idx, const Prediction &seen, const Meta &seen_m
 
 void s0(uint64_t cycle, unsigned idx, uint64_t start, unsigned snap_ptr, uint64_t snap_top, bool override) {
   Model &m = model();
+  settle_hold(m, cycle);
   if (override) return;
   if (m.redirect_cycle_valid && m.redirect_cycle == cycle) return;
   if (m.halted) {
@@ -1138,6 +1190,7 @@ void s0(uint64_t cycle, unsigned idx, uint64_t start, unsigned snap_ptr, uint64_
 
 void train(uint64_t cycle, unsigned idx, uint64_t start) {
   Model &m = model();
+  settle_hold(m, cycle);
   if (m.released.empty()) {
     fail(cycle, idx, start, "training step", "released entry", "entry " + std::to_string(idx) + " not released");
     return;
@@ -1149,6 +1202,8 @@ void train(uint64_t cycle, unsigned idx, uint64_t start) {
 
   PendingWrite w;
   w.land = cycle + 2;
+  if (!m.writes.empty()) w.land = std::max(w.land, m.writes.back().land + 1);
+  w.first_land = w.land;
   w.idx = idx;
   w.start = b.start;
   w.t = train_block(b, m.tables);
@@ -1175,6 +1230,7 @@ void train(uint64_t cycle, unsigned idx, uint64_t start) {
 
 void btb_write(uint64_t cycle, const BtbWrite &seen) {
   Model &m = model();
+  settle_hold(m, cycle);
   if (trace_writes())
     printf("pred_trace: cycle %" PRIu64 " btb write set %u way %u tag 0x%x ft %u slot0 %u/%u/%u slot1 %u/%u/%u\n", cycle,
            seen.set, seen.way, seen.entry.tag, seen.entry.ft, seen.entry.slot[0].valid, seen.entry.slot[0].kind,
@@ -1191,12 +1247,12 @@ void btb_write(uint64_t cycle, const BtbWrite &seen) {
     cycle_state(m, cycle).replay_bank = int(seen.set & 3);
     return;
   }
-  fail(cycle, -1, 0, "btb_we", "no write", "write to set " + std::to_string(seen.set) + " way " +
-                                                 std::to_string(seen.way));
+  unexpected_write(m, cycle, "btb_we", "write to set " + std::to_string(seen.set) + " way " + std::to_string(seen.way));
 }
 
 void bim_write(uint64_t cycle, const BimWrite &seen) {
   Model &m = model();
+  settle_hold(m, cycle);
   for (auto &w : m.writes) {
     if (w.land != cycle) continue;
     if (!w.t.bim.we) break;
@@ -1210,12 +1266,12 @@ void bim_write(uint64_t cycle, const BimWrite &seen) {
     cycle_state(m, cycle).write_bank = int(seen.index & 3);
     return;
   }
-  fail(cycle, -1, 0, "bim_we", "no write", "write mask " + std::to_string(seen.we) + " index " +
-                                                 std::to_string(seen.index));
+  unexpected_write(m, cycle, "bim_we", "write mask " + std::to_string(seen.we) + " index " + std::to_string(seen.index));
 }
 
 void tage_write(uint64_t cycle, const TageWrite &seen) {
   Model &m = model();
+  settle_hold(m, cycle);
   if (trace_writes())
     printf("pred_trace: cycle %" PRIu64 " tage write table %u slot %u idx %u tag %u ctr %u u %u\n", cycle, seen.table,
            seen.slot, seen.index, seen.entry.tag, seen.entry.ctr, seen.entry.u);
@@ -1240,11 +1296,12 @@ void tage_write(uint64_t cycle, const TageWrite &seen) {
     fail(cycle, w.idx, w.start, "tage_we", "no write to " + where, "write at index " + std::to_string(seen.index));
     return;
   }
-  fail(cycle, -1, 0, "tage_we", "no write", where + " index " + std::to_string(seen.index));
+  unexpected_write(m, cycle, "tage_we", where + " index " + std::to_string(seen.index));
 }
 
 void ind_write(uint64_t cycle, const IndWrite &seen) {
   Model &m = model();
+  settle_hold(m, cycle);
   if (trace_writes())
     printf("pred_trace: cycle %" PRIu64 " indirect write idx %u tag %u target 0x%" PRIx64 "\n", cycle, seen.index,
            seen.entry.tag, seen.entry.target);
@@ -1260,7 +1317,7 @@ void ind_write(uint64_t cycle, const IndWrite &seen) {
     cycle_state(m, cycle).replay_bank = int(seen.index & 3);
     return;
   }
-  fail(cycle, -1, 0, "ind_we", "no write", "write at index " + std::to_string(seen.index));
+  unexpected_write(m, cycle, "ind_we", "write at index " + std::to_string(seen.index));
 }
 
 void successor_observed() { model().bubbles.successor_observed = true; }
@@ -1273,6 +1330,7 @@ void successor_hit(uint64_t cycle) {
 void cycle_end(uint64_t cycle) {
   Model &m = model();
 
+  settle_hold(m, cycle);
   classify_cycle(m, cycle);
 
   // block-start trap: training has caught up when the named entry is all that is left to train
@@ -1305,8 +1363,10 @@ void cycle_end(uint64_t cycle) {
   if (cycle >= 1) apply_landed(m, cycle - 1);
 }
 
+// a preview may look ahead, so only a preview of the hold cycle itself decides the hold
 bool preview_s1(uint64_t cycle, unsigned &idx, uint64_t &start, Prediction &p, Meta &meta) {
   Model &m = model();
+  if (cycle == m.hold_cycle) settle_hold(m, cycle);
   if (m.awaiting_s1.empty()) return false;
   if (cycle >= 2) apply_landed(m, cycle - 2);
   idx = m.awaiting_s1.front();
@@ -1317,6 +1377,7 @@ bool preview_s1(uint64_t cycle, unsigned &idx, uint64_t &start, Prediction &p, M
 }
 
 bool preview_write(uint64_t cycle, Training &t) {
+  if (cycle == model().hold_cycle) settle_hold(model(), cycle);
   for (const auto &w : model().writes)
     if (w.land == cycle) {
       t = w.t;
