@@ -526,7 +526,31 @@ block waits in its half until the other half has written its last line. The firs
 appends to the chain of that window when the chain holds the block's first
 micro-op there or ends where it starts, skipping what the chain already holds,
 and otherwise clears the chain and starts a new one. A chain never exceeds
-three lines. A line goes to an invalid way first, then in turn to a way whose
+three lines.
+
+An append first fills the free slots of the chain's last line and only then
+takes new ways. The data macros have no write mask, so the line is rewritten
+whole. In the cycle before the write the build reads the line through the
+port of its macro, which it may use only when no lookup reads that macro in
+the cycle and no block still needs its output (the macros that
+``nfe_uoc_decide`` marks busy). The write then takes the stored micro-ops from
+the macro output into their old slots and puts the new ones behind them. The
+tag keeps its first parcel and I-cache ways and takes the new end and the
+union of the start masks, and the metadata row is rebuilt from the stored
+micro-ops and the start mask, so neither array needs a second read port and
+no array is searched. One fill is tried per window of a block and costs one
+cycle. When the macro is busy in either cycle, a block between lookup and
+stream holds the line, or the tag or a stored micro-op fails parity, the
+append takes a new way instead, so a parity error is never sealed into a
+rewritten line. A rewritten line is written unused.
+
+A rewritten line names the I-cache line of its window, which both blocks
+read, and a line whose last micro-op ends in the next I-cache line has no
+free slot left, so every invalidation that covers the bytes of either block
+covers the rewritten line. A report of those lines in the read cycle ends the
+build of the window, and in the write cycle it drops the write, so the line is
+left invalid by the report. FENCE.I and SFENCE.VMA drop the build in either
+cycle. A line goes to an invalid way first, then in turn to a way whose
 line has not been streamed since it was written or last aged, never to a way
 that a block between lookup and stream will read, and never to a macro whose
 output a block still uses. Each line has a used bit, cleared when the line is

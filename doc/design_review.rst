@@ -352,8 +352,10 @@ their part is built.
      - target missed
      - An append fills the free slots of the chain's last line before it takes
        a new way, rewriting that line whole.
-     - not built yet; hit-rate kernels of 1,152 micro-ops with an unaligned
-       loop head and with RVC-dense windows, with ``--expect-hit-rate 95``
+     - bench case ``uoc_append_fills_last_line``; the straight loop is the
+       kernel ``uoc_half_straight_offset`` with ``--expect-hit-rate 95``,
+       which reaches 38.23% (7.39% before the fill) and is listed as a known
+       failure; no RVC-dense kernel yet
    * - R21
      - A draft counted capacity in lines as the design stores code, which
        would have excused code entered at random offsets from the 95% target.

@@ -105,6 +105,12 @@ which blocks still share sets and compete for ways. Fewer sets are not
 possible, because the line tag holds the window number above its low four
 bits. Every module of the unit takes the way count as the parameter ``WAYS``,
 which defaults to ``UOC_WAYS`` (6), and the formal testbench sets it to 2.
+The line metadata register files are part of the model, built from flops
+(8 rows per bank and way at 16 sets) with arbitrary initial contents. The data
+macros are not, so the rewrite of a filled line takes free micro-op data,
+which no property reads. With the register files and the fill, SymbiYosys
+reported 64 seconds of processor time for the proof against 52 before, on a
+loaded machine, so the model was not shrunk.
 
 Run alone with the command of ``make formal``, the queue proof took 108
 seconds at the build size and the micro-op cache proof 98 seconds at six ways.

@@ -96,6 +96,17 @@ chain. This follows from the rules above and needs no check in the RTL. The
 bound checker asserts it at every tag compare: a matching window names the
 ways that the block's own lookup reports.
 
+An append that fills the chain's last line rewrites that line with micro-ops
+of both blocks. Both sets of bytes lie in the window's own I-cache line, and a
+line whose last micro-op ends in the next I-cache line has no free slot, so
+the rewritten line names the lines that the micro-ops of each block came
+from, and any report of either block's bytes removes it. The bound checker
+asserts that a fill keeps the way of the line it rewrites. The fill reads the
+old micro-ops in the cycle before the write. A report of the block's lines in
+the read cycle ends the build, and one in the write cycle drops the write. A report
+of the old line alone in those cycles cannot occur without a report of the
+block's line, because they are the same I-cache line.
+
 A UOC lookup hits only when the block's final end is a micro-op boundary of
 the chain or the first parcel of a 32-bit instruction that straddles into the
 next block. A block that ends inside the LUI or AUIPC of a cached fused pair

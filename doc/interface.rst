@@ -930,6 +930,10 @@ I-cache line report after a hit decision        the hit is delivered, from data 
 UOC line write and a lookup of the same set     the lookup ignores the written way, and the metadata rows it
                                                 reads hold the contents from before the write
 UOC line write and a data read of its macro     the read is done, the write waits
+UOC read of a chain's last line for an append   the lookup read is done, and the append takes a new way
+and a data read of its macro
+I-cache report, FENCE.I or SFENCE.VMA and the   the rewrite is dropped, and a line that the report or fence
+read or rewrite of a chain's last line          names is left invalid
 FENCE.I or SFENCE.VMA and a UOC build           the build is dropped and writes nothing
 predecode correction and a hit decided before   the hit is delivered
 the corrected block
@@ -945,7 +949,9 @@ the micro-op queue cannot tell the two paths apart. A block is streamed only
 when the decision observed at ``u_uoc_align_if.dec_pop`` says so, and a block
 whose fetch faulted, whose taken end is not a stored branch of the predicted
 kind, whose end falls inside a fused pair, or whose end lies before its first
-instruction is always decoded. A fall-through block after a decoded block is
+instruction is always decoded. A line that an append has filled holds
+micro-ops of two blocks, and every invalidation that covers the bytes of
+either block removes it. A fall-through block after a decoded block is
 decoded too, unless the decoded block ended with an instruction that continues
 into it. The UOC miss event (bit 3 of ``event_o``) counts the blocks decoded
 this way.

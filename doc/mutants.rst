@@ -144,6 +144,23 @@ Its 12 eligible lines were 3 control and 9 datapath lines, so the draw took
 all of them. Rows 69, 76 and 77 did not build and were removed (see Removed
 rows).
 
+The fifth draw added rows 78 to 107 after an append learned to fill the
+chain's last line. It excluded every file of the units except
+``nfe_uoc_build.sv`` and ``nfe_uoc.sv``, and its pattern keeps the lines of
+the fill and of the write enables it changed:
+
+.. code-block:: text
+
+   DRAW_MATCH='^rtl/uoc/nfe_uoc_build\.sv:.*(fill_(want|read|rd|tried|way)|fill\b|kept|last_count|last_tag|last_way|write_new|\broom\b|line_tag\.first = at)|^rtl/uoc/nfe_uoc\.sv:.*fill_r' \
+     dv/mutants/draw.sh 60 EXCLUDED_FILE...
+
+Its 30 eligible lines were 16 control and 14 datapath lines. The first call of
+this draw numbered its rows from 76, after the removed rows 76 and 77, and
+used a pattern that also kept unchanged lines of the build buffer
+(``fill_sel_q`` and ``fill_q``). Those rows were taken out before they were
+run, and the draw was made again with the pattern above and its rows numbered
+from 78.
+
 Table
 -----
 
@@ -345,25 +362,20 @@ builds start first.
 Results
 -------
 
-The table holds 69 rows, 34 of control and 35 of datapath lines.
+The table holds 99 rows, 50 of control and 49 of datapath lines.
 
-======= ======= ====== ======== ========== ========
-unit    control data   killed   equivalent waived
-======= ======= ====== ======== ========== ========
-bpu     11      8      16       2          1
-common  0       3      3        0          0
-ctrl    4       2      5        0          1
-decode  4       9      13       0          0
-fetch   5       3      8        0          0
-ftq     1       0      1        0          0
-uoc     9       10     18       1          0
-total   34      35     64       3          2
-======= ======= ====== ======== ========== ========
-
-Rows 66 to 75 are killed by ``tb-uoc TB_UOC_SETS=16 TB_UOC_SEEDS=1``, except
-row 72, which hides tag and metadata parity errors. The bench makes few flips,
-and the harness with ``--uoc-parity-flips 50`` on ``sw/bb8.elf`` (seed 2)
-kills it.
+======= ======= ====== ======== ========== ======== ========
+unit    control data   killed   equivalent waived   survived
+======= ======= ====== ======== ========== ======== ========
+bpu     11      8      16       2          1        0
+common  0       3      3        0          0        0
+ctrl    4       2      5        0          1        0
+decode  4       9      13       0          0        0
+fetch   5       3      8        0          0        0
+ftq     1       0      1        0          0        0
+uoc     25      24     41       1          0        7
+total   50      49     87       3          2        7
+======= ======= ====== ======== ========== ======== ========
 
 The first full run of the table took 44 minutes 28 seconds with
 ``MUTANT_JOBS=3`` and ``MUTANT_THREADS=2`` on a shared machine. Rows 33, 48
@@ -452,6 +464,25 @@ run again after two additions to the bench:
 
 The case fails at block 0xe060 under row 58 and at 0xe040 under row 60, and
 the watchdog then ends both runs. The clean bench passes both additions.
+
+Line metadata and line fill
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows 66 to 107 ran with ``MUTANT_JOBS`` of 2 and 3 and ``MUTANT_THREADS=1``,
+first with ``tb-uoc TB_UOC_SETS=16 TB_UOC_SEEDS=1`` for every row. That test
+killed 30 of them. Row 72, which hides tag and metadata parity errors,
+survived it, because the bench makes few flips, and is killed by the harness
+with ``--uoc-parity-flips 50`` on ``sw/bb8.elf`` (seed 2). Row 83, which
+leaves one fill per redirect, is killed by the second half of
+``uoc_append_fills_last_line``, which expects two fills after one redirect.
+
+Seven rows survived, and ``tb-uoc-replace`` at 16 sets does not kill them
+either. They are recorded as survived, with their reason in the note column.
+Rows 87 and 107 are equivalent by reading and have no miter. Row 94 changes
+only bits that no reader uses. Rows 84, 93, 98 and 106 change which lines stay
+resident (a clear or an ageing in a cycle without a write, an extra I-cache
+line named, one line more or less per append), which costs hits and no test
+measures.
 
 Replacement order
 ~~~~~~~~~~~~~~~~~

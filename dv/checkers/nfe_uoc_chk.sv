@@ -57,7 +57,14 @@ module nfe_uoc_chk
     input logic [1:0][WAYS-1:0] rd_en_i,
     input logic wr_valid_i,
     input logic [SET_W-1:0] wr_set_i,
-    input logic [SLOT_W-1:0] wr_way_i
+    input logic [SLOT_W-1:0] wr_way_i,
+    input logic [IC_WAY_W-1:0] wr_way_a_i,
+
+    input logic fill_rd_i,
+    input logic [SET_W-1:0] fill_rd_set_i,
+    input logic [SLOT_W-1:0] fill_rd_way_i,
+    input logic fill_i,
+    input logic [IC_WAY_W-1:0] fill_old_way_a_i
 );
 
   localparam int unsigned IDS = 64;
@@ -252,8 +259,21 @@ module nfe_uoc_chk
           !(rd_en_i[bank][way] && wr_valid_i && (wr_set_i[0] == bank[0]) &&
             (wr_way_i == SLOT_W'(way))))
       else $error("nfe_uoc: read and write of one data macro");
+
+      assert property (@(posedge clk_i) disable iff (rst_i)
+          !(fill_rd_i && (fill_rd_set_i[0] == bank[0]) && (fill_rd_way_i == SLOT_W'(way)) &&
+            (rd_en_i[bank][way] || (wr_valid_i && (wr_set_i[0] == bank[0]) &&
+                                    (wr_way_i == SLOT_W'(way))))))
+      else $error("nfe_uoc: build read of a data macro that a lookup reads or a line write takes");
     end
   end
+
+  // a filled line is rewritten in place from the read of the cycle before, and its bytes stay in
+  // the I-cache line that its tag already names
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      fill_i |-> $past(fill_rd_i) && (wr_way_i == $past(fill_rd_way_i)) &&
+      (wr_set_i == $past(fill_rd_set_i)) && (wr_way_a_i == fill_old_way_a_i))
+  else $error("nfe_uoc: line fill without the read of its line");
 
 endmodule
 
@@ -302,5 +322,11 @@ bind nfe_uoc nfe_uoc_chk #(
     .rd_en_i(rd_en),
     .wr_valid_i(wr_valid),
     .wr_set_i(wr_set),
-    .wr_way_i(wr_way)
+    .wr_way_i(wr_way),
+    .wr_way_a_i(wr_tag.way_a),
+    .fill_rd_i(fill_rd),
+    .fill_rd_set_i(fill_rd_set),
+    .fill_rd_way_i(fill_rd_way),
+    .fill_i(u_build.fill),
+    .fill_old_way_a_i(u_build.last_tag.way_a)
 );

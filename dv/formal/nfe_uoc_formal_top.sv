@@ -121,6 +121,9 @@ module nfe_uoc_formal_top
   logic age;
   logic [SET_W-1:0] age_set;
   logic [SLOT_W-1:0] age_way;
+  logic fill_rd;
+  logic [SET_W-1:0] fill_rd_set;
+  logic [SLOT_W-1:0] fill_rd_way;
   uoc_tag_t [WAYS-1:0] bc_tag;
   logic [4:0] clr_valid;
   logic [4:0][SET_W-1:0] clr_set;
@@ -264,7 +267,11 @@ module nfe_uoc_formal_top
       .clr_ways_o(clr_ways[4]),
       .age_o(age),
       .age_set_o(age_set),
-      .age_way_o(age_way)
+      .age_way_o(age_way),
+      .fill_rd_o(fill_rd),
+      .fill_rd_set_o(fill_rd_set),
+      .fill_rd_way_o(fill_rd_way),
+      .rdata_i(rdata)
   );
 
   // the solver starts from an arbitrary state, so the first cycle is held in reset
@@ -350,7 +357,8 @@ module nfe_uoc_formal_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
   assign unused = ^{rd_row, load, load_idx, load_start, load_taken, load_target,
-                    load_count, load_pick, load_set, load_ways, out_keep, ev_miss, wr_data, rd_en};
+                    load_count, load_pick, load_set, load_ways, out_keep, ev_miss, wr_data, rd_en,
+                    fill_rd, fill_rd_set, fill_rd_way};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

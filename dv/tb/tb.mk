@@ -23,7 +23,9 @@ TB_UOC_CASES ?= uoc_incl_cross_line_evict uoc_incl_cross_line_build_drop uoc_bui
   uoc_build_report_in_read_cycle uoc_incl_build_parity_drop uoc_build_report_while_tail_waits \
   uoc_incl_fence_i_during_build uoc_incl_sfence_during_build uoc_fence_drops_build_buffer \
   uoc_incl_sfence_page_other_line uoc_incl_page_cross_window uoc_fused_pair_block_end \
-  uoc_build_report_meets_write uoc_replace_round_robin uoc_meta_write_meets_lookup
+  uoc_build_report_meets_write uoc_replace_round_robin uoc_meta_write_meets_lookup \
+  uoc_append_fills_last_line uoc_append_report_meets_read uoc_append_report_meets_fill \
+  uoc_append_fence_meets_fill
 TB_UOC_REPLACE_SETS ?= 64
 TB_UOC_REPLACE_CASES ?= uoc_replace_round_robin uoc_replace_aging
 

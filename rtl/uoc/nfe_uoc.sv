@@ -38,6 +38,9 @@ module nfe_uoc
   logic age;
   logic [SET_W-1:0] age_set;
   logic [SLOT_W-1:0] age_way;
+  logic fill_rd;
+  logic [SET_W-1:0] fill_rd_set;
+  logic [SLOT_W-1:0] fill_rd_way;
   logic load;
   logic [1:0][SET_W-1:0] load_set;
   way_mask_t [1:0] load_ways;
@@ -215,25 +218,39 @@ module nfe_uoc
       .clr_ways_o(clr_ways[4]),
       .age_o(age),
       .age_set_o(age_set),
-      .age_way_o(age_way)
+      .age_way_o(age_way),
+      .fill_rd_o(fill_rd),
+      .fill_rd_set_o(fill_rd_set),
+      .fill_rd_way_o(fill_rd_way),
+      .rdata_i(rdata)
   );
 
-  // micro-op data, one macro per bank and way; a write never meets a read of its macro
+  // micro-op data, one macro per bank and way; a write never meets a read of its macro, and the
+  // build reads a line only from a macro that no lookup uses in that cycle
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     for (genvar way = 0; way < WAYS; way++) begin : g_way
       logic write;
+      logic fill_read;
+      logic [DATA_ROW_W-1:0] row;
       logic [LINE_BITS-1:0] line_out;
 
       assign write = wr_valid && (wr_set[0] == bank[0]) && (wr_way == SLOT_W'(way));
+      assign fill_read = fill_rd && (fill_rd_set[0] == bank[0]) && (fill_rd_way == SLOT_W'(way));
+
+      always_comb begin
+        row = rd_row[bank];
+        if (write) row = DATA_ROW_W'(wr_set[SET_W-1:1]);
+        else if (fill_read) row = DATA_ROW_W'(fill_rd_set[SET_W-1:1]);
+      end
 
       nfe_ram_1rw #(
           .DEPTH(DATA_ROWS),
           .WIDTH(LINE_BITS)
       ) u_data (
           .clk_i(clk_i),
-          .en_i(rd_en[bank][way] || write),
+          .en_i(rd_en[bank][way] || write || fill_read),
           .we_i(write),
-          .addr_i(write ? DATA_ROW_W'(wr_set[SET_W-1:1]) : rd_row[bank]),
+          .addr_i(row),
           .wdata_i(wr_data),
           .rdata_o(line_out)
       );

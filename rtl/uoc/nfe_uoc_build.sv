@@ -38,12 +38,19 @@ module nfe_uoc_build
     // line aged by a declined write
     output logic age_o,
     output logic [SET_W-1:0] age_set_o,
-    output logic [SLOT_W-1:0] age_way_o
+    output logic [SLOT_W-1:0] age_way_o,
+
+    // read of the chain's last line for an append that fills it, and the macro outputs
+    output logic fill_rd_o,
+    output logic [SET_W-1:0] fill_rd_set_o,
+    output logic [SLOT_W-1:0] fill_rd_way_o,
+    input uoc_line_t [1:0][WAYS-1:0] rdata_i
 );
 
   localparam int unsigned REC_DEPTH = 8;
   localparam int unsigned REC_PTR_W = 3;
   localparam int unsigned REC_COUNT_W = 4;
+  localparam int unsigned WAY_W = $clog2(WAYS);
 
   typedef logic [WAYS-1:0] way_mask_t;
 
@@ -278,6 +285,7 @@ module nfe_uoc_build
 
   win_t window;
   logic [SET_W-1:0] set;
+  logic bank;
   way_mask_t chain;
   logic [NEXT_W-1:0] chain_next;
   logic [WIN_PARCELS-1:0] chain_starts;
@@ -290,6 +298,7 @@ module nfe_uoc_build
 
   assign window = wrec_q.start[VA_W-1:5] + WIN_W'(part_q);
   assign set = window[SET_W-1:0];
+  assign bank = window[0];
   assign bc_set_o = set;
   assign part_first = held_q[write_sel_q][index_q[3:0]].parcel[3:0];
 
@@ -335,6 +344,67 @@ module nfe_uoc_build
 
   assign line_start = index_q + skip;
 
+  // last line of the chain, which an append fills before it takes a new way
+  logic [WAY_W-1:0] last_way;
+  uoc_tag_t last_tag;
+  logic [SLOT_W-1:0] last_count;
+
+  always_comb begin
+    last_way = '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (chain[way] && (bc_tag_i[way].next == chain_next)) last_way = WAY_W'(way);
+    end
+    last_tag   = bc_tag_i[last_way];
+    last_count = '0;
+    for (int p = 0; p < WIN_PARCELS; p++) last_count = last_count + SLOT_W'(last_tag.starts[p]);
+  end
+
+  // the line is read from its macro in a cycle that no lookup uses, and rewritten whole in the
+  // next cycle with its micro-ops from the macro output; one attempt per part
+  logic fill_want;
+  logic fill_read;
+  logic fill;
+  logic fill_rd_q;
+  logic fill_tried_q;
+  logic [WAY_W-1:0] fill_way_q;
+  uoc_line_t last_data;
+  held_t [LINE_UOPS-1:0] kept;
+  logic kept_ok;
+  logic [SLOT_W-1:0] kept_count;
+
+  assign fill_want = busy_q && fresh_q && append && (chain != '0) && (line_start < part_end) &&
+      (last_count < SLOT_W'(LINE_UOPS)) && !(^last_tag) && !lock_ways_i[last_way] &&
+      !data_busy_i[bank][last_way] && !flush && !lines_reported(wrec_q);
+  assign fill_read = fill_want && !fill_tried_q;
+  assign fill = fill_want && fill_rd_q && (fill_way_q == last_way) && kept_ok;
+
+  assign last_data = rdata_i[bank][fill_way_q];
+
+  // the stored micro-ops keep their slots, in the order of the line's starts
+  always_comb begin
+    logic [SLOT_W-1:0] rank;
+    rank = '0;
+    kept = '0;
+    kept_ok = 1'b1;
+    for (int p = 0; p < WIN_PARCELS; p++) begin
+      if (last_tag.starts[p] && (rank < SLOT_W'(LINE_UOPS))) begin
+        kept[rank].uop = last_data[rank];
+        kept[rank].parcel = {part_q, 4'(p)};
+        kept[rank].len = stored_len(last_data[rank]);
+        rank = rank + SLOT_W'(1);
+      end
+    end
+    for (int slot = 0; slot < LINE_UOPS; slot++) begin
+      if ((SLOT_W'(slot) < last_count) && (^last_data[slot])) kept_ok = 1'b0;
+    end
+  end
+
+  assign kept_count = fill ? last_count : '0;
+
+  assign fill_rd_o = fill_read;
+  assign fill_rd_set_o = set;
+  assign fill_rd_way_o = SLOT_W'(last_way);
+
   // line contents
   logic [BLOCK_UOP_W-1:0] line_count;
   uoc_tag_t line_tag;
@@ -343,8 +413,10 @@ module nfe_uoc_build
 
   always_comb begin
     logic [BLOCK_UOP_W-1:0] left;
+    logic [BLOCK_UOP_W-1:0] room;
     left = part_end - line_start;
-    line_count = (left > BLOCK_UOP_W'(LINE_UOPS)) ? BLOCK_UOP_W'(LINE_UOPS) : left;
+    room = BLOCK_UOP_W'(LINE_UOPS) - BLOCK_UOP_W'(kept_count);
+    line_count = (left > room) ? room : left;
   end
 
   always_comb begin
@@ -356,16 +428,19 @@ module nfe_uoc_build
     line_tag.translated = wrec_q.translated;
     line_tag.level = wrec_q.level;
     line_tag.global_page = wrec_q.global_page;
-    line_tag.first = held_q[write_sel_q][line_start[3:0]].parcel[3:0];
     line_tag.way_a = (part_q && wrec_q.start[5]) ? wrec_q.line_way[1] : wrec_q.line_way[0];
+    line_tag.has_b = fill && last_tag.has_b;
+    line_tag.way_b = fill ? last_tag.way_b : '0;
     for (int s = 0; s < LINE_UOPS; s++) begin
       held_t held;
       logic [NEXT_W-1:0] stop_at;
       logic [OFF_W-1:0] at;
-      held = held_q[write_sel_q][4'(line_start+BLOCK_UOP_W'(s))];
+      if (SLOT_W'(s) < kept_count) held = kept[s];
+      else held = held_q[write_sel_q][4'(line_start+BLOCK_UOP_W'(s)-BLOCK_UOP_W'(kept_count))];
       at = held.parcel[3:0];
       stop_at = NEXT_W'(at) + NEXT_W'(held.len);
-      if (BLOCK_UOP_W'(s) < line_count) begin
+      if (BLOCK_UOP_W'(s) < BLOCK_UOP_W'(kept_count) + line_count) begin
+        if (s == 0) line_tag.first = at;
         line_data[s] = held.uop;
         line_tag.starts[at] = 1'b1;
         line_tag.next = stop_at;
@@ -391,8 +466,6 @@ module nfe_uoc_build
   // victim: an unlocked way outside the chain being appended, invalid ones first, and never a
   // line streamed since it was written or last aged; when every usable line is in use the
   // write is declined and one line is aged, so a set that a loop overfills keeps most of it
-  localparam int unsigned WAY_W = $clog2(WAYS);
-  logic bank;
   way_mask_t usable;
   way_mask_t replaceable;
   way_mask_t ready_ways;
@@ -401,7 +474,6 @@ module nfe_uoc_build
   logic [WAY_W-1:0] victim;
   logic [WAY_W-1:0] oldest;
 
-  assign bank = window[0];
   assign usable = ~lock_ways_i & ~(append ? chain : '0);
   assign replaceable = ~bc_valid_i | ~bc_used_i | (append ? '0 : chain);
   assign ready_ways = usable & replaceable & ~data_busy_i[bank];
@@ -437,22 +509,24 @@ module nfe_uoc_build
   logic part_done;
   logic nothing;
   logic write;
+  logic write_new;
   logic give_up;
 
   assign part_done = (index_q >= part_end);
-  assign nothing = (line_start >= part_end) || (lines_allowed == '0);
+  assign nothing = (line_start >= part_end) || ((lines_allowed == '0) && !fill_read && !fill);
   assign give_up = ((usable & replaceable) == '0);
-  assign write = busy_q && !part_done && !nothing && victim_found && !flush && !lines_reported(
-      wrec_q
-  );
+  assign write_new = busy_q && !part_done && !nothing && !fill_read && !fill && victim_found &&
+      !flush && !lines_reported(wrec_q);
+  assign write = write_new || fill;
 
-  assign age_o = busy_q && !part_done && !nothing && give_up && (usable != '0) && !flush;
+  assign age_o = busy_q && !part_done && !nothing && !fill_read && !fill && give_up &&
+      (usable != '0) && !flush;
   assign age_set_o = set;
   assign age_way_o = SLOT_W'(oldest);
 
   assign wr_valid_o = write;
   assign wr_set_o = set;
-  assign wr_way_o = SLOT_W'(victim);
+  assign wr_way_o = fill ? SLOT_W'(fill_way_q) : SLOT_W'(victim);
   assign wr_tag_o = line_tag;
   assign wr_meta_o = line_meta;
   assign wr_data_o = line_data;
@@ -472,7 +546,7 @@ module nfe_uoc_build
     if (!bc_valid_i[victim]) victim_chain = '0;
   end
 
-  assign clr_valid_o = write && ((fresh_q && !append) || (victim_chain != '0));
+  assign clr_valid_o = write_new && ((fresh_q && !append) || (victim_chain != '0));
   assign clr_set_o = set;
   assign clr_ways_o = (((fresh_q && !append) ? chain : '0) | victim_chain) &
       ~(way_mask_t'(1) << victim);
@@ -483,7 +557,7 @@ module nfe_uoc_build
   logic write_done;
   logic complete;
 
-  assign next_part = part_done || nothing || give_up;
+  assign next_part = part_done || nothing || (give_up && !fill_read && !fill);
   assign part_last = write && ((line_start + line_count) >= part_end);
   assign no_second = part_q || (first_count >= total_q);
 
@@ -532,7 +606,7 @@ module nfe_uoc_build
       end else if (write) begin
         fresh_q <= 1'b0;
         index_q <= line_start + line_count;
-        lines_left_q <= lines_allowed - 2'd1;
+        lines_left_q <= fill ? lines_allowed : lines_allowed - 2'd1;
       end
       if (complete) begin
         pend_q   <= 1'b1;
@@ -552,10 +626,25 @@ module nfe_uoc_build
     if (busy_q && !write_done && complete) prec_q <= head;
   end
 
+  // a fill attempt is made once per part, and its read is used in the next cycle only
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush) begin
+      fill_rd_q <= 1'b0;
+      fill_tried_q <= 1'b0;
+    end else begin
+      fill_rd_q <= fill_read;
+      fill_tried_q <= (fill_tried_q || fill_read) && busy_q && !write_done && !write && !next_part;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_read) fill_way_q <= last_way;
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       rr_q <= '0;
-    end else if (write || age_o) begin
+    end else if (write_new || age_o) begin
       rr_q <= (rr_q == SLOT_W'(WAYS - 1)) ? '0 : rr_q + SLOT_W'(1);
     end
   end

@@ -156,6 +156,12 @@ package nfe_uoc_pkg;
     return 3'd2;
   endfunction
 
+  function automatic logic [2:0] stored_len(uoc_uop_t uop);
+    if (uop.fused) return 3'd4;
+    if (uop.rvc) return 3'd1;
+    return 3'd2;
+  endfunction
+
   // the window and I-cache set of a line follow from its tag and set bits
   function automatic win_t tag_window(logic [VTAG_W-1:0] vtag, logic [3:0] set_low);
     return {vtag, set_low};

@@ -25,7 +25,8 @@ module nfe_uoc_build_equiv_top
     input logic [WAYS-1:0] bc_used_i,
     input uoc_tag_t [WAYS-1:0] bc_tag_i,
     input logic [WAYS-1:0] lock_ways_i,
-    input logic [1:0][WAYS-1:0] data_busy_i
+    input logic [1:0][WAYS-1:0] data_busy_i,
+    input uoc_line_t [1:0][WAYS-1:0] rdata_i
 );
 
   localparam int unsigned SET_W = $clog2(SETS);
@@ -36,6 +37,7 @@ module nfe_uoc_build_equiv_top
     logic [SET_W-1:0] wr_set;
     logic [SLOT_W-1:0] wr_way;
     uoc_tag_t wr_tag;
+    uoc_meta_t wr_meta;
     uoc_line_t wr_data;
     logic clr_valid;
     logic [SET_W-1:0] clr_set;
@@ -43,6 +45,9 @@ module nfe_uoc_build_equiv_top
     logic age;
     logic [SET_W-1:0] age_set;
     logic [SLOT_W-1:0] age_way;
+    logic fill_rd;
+    logic [SET_W-1:0] fill_rd_set;
+    logic [SLOT_W-1:0] fill_rd_way;
   } build_out_t;
 
   // both copies read one set of interfaces, so they see the same inputs
@@ -87,13 +92,18 @@ module nfe_uoc_build_equiv_top
       .wr_set_o(original.wr_set),
       .wr_way_o(original.wr_way),
       .wr_tag_o(original.wr_tag),
+      .wr_meta_o(original.wr_meta),
       .wr_data_o(original.wr_data),
       .clr_valid_o(original.clr_valid),
       .clr_set_o(original.clr_set),
       .clr_ways_o(original.clr_ways),
       .age_o(original.age),
       .age_set_o(original.age_set),
-      .age_way_o(original.age_way)
+      .age_way_o(original.age_way),
+      .fill_rd_o(original.fill_rd),
+      .fill_rd_set_o(original.fill_rd_set),
+      .fill_rd_way_o(original.fill_rd_way),
+      .rdata_i(rdata_i)
   );
 
   nfe_uoc_build_mutant #(
@@ -117,13 +127,18 @@ module nfe_uoc_build_equiv_top
       .wr_set_o(mutant.wr_set),
       .wr_way_o(mutant.wr_way),
       .wr_tag_o(mutant.wr_tag),
+      .wr_meta_o(mutant.wr_meta),
       .wr_data_o(mutant.wr_data),
       .clr_valid_o(mutant.clr_valid),
       .clr_set_o(mutant.clr_set),
       .clr_ways_o(mutant.clr_ways),
       .age_o(mutant.age),
       .age_set_o(mutant.age_set),
-      .age_way_o(mutant.age_way)
+      .age_way_o(mutant.age_way),
+      .fill_rd_o(mutant.fill_rd),
+      .fill_rd_set_o(mutant.fill_rd_set),
+      .fill_rd_way_o(mutant.fill_rd_way),
+      .rdata_i(rdata_i)
   );
 
   // both copies power up in one arbitrary state, and the first cycle is held in reset
@@ -140,6 +155,7 @@ module nfe_uoc_build_equiv_top
   assert property (@(posedge clk_i) original.wr_set == mutant.wr_set);
   assert property (@(posedge clk_i) original.wr_way == mutant.wr_way);
   assert property (@(posedge clk_i) original.wr_tag == mutant.wr_tag);
+  assert property (@(posedge clk_i) original.wr_meta == mutant.wr_meta);
   assert property (@(posedge clk_i) original.wr_data == mutant.wr_data);
   assert property (@(posedge clk_i) original.clr_valid == mutant.clr_valid);
   assert property (@(posedge clk_i) original.clr_set == mutant.clr_set);
@@ -147,6 +163,9 @@ module nfe_uoc_build_equiv_top
   assert property (@(posedge clk_i) original.age == mutant.age);
   assert property (@(posedge clk_i) original.age_set == mutant.age_set);
   assert property (@(posedge clk_i) original.age_way == mutant.age_way);
+  assert property (@(posedge clk_i) original.fill_rd == mutant.fill_rd);
+  assert property (@(posedge clk_i) original.fill_rd_set == mutant.fill_rd_set);
+  assert property (@(posedge clk_i) original.fill_rd_way == mutant.fill_rd_way);
 
   // the paired state, checked in the cycle itself, so that the invariant is 1-inductive: every
   // register other than fill_q equal, and fill_q equal while a block is open. Each check names one
@@ -177,6 +196,9 @@ module nfe_uoc_build_equiv_top
       assume (u_original.lines_left_q == u_mutant.lines_left_q);
       assume (u_original.rr_q == u_mutant.rr_q);
       assume (u_original.total_q == u_mutant.total_q);
+      assume (u_original.fill_rd_q == u_mutant.fill_rd_q);
+      assume (u_original.fill_tried_q == u_mutant.fill_tried_q);
+      assume (u_original.fill_way_q == u_mutant.fill_way_q);
     end
 
     // the paired state: every register equal, and fill_q equal while a block is open
@@ -197,6 +219,9 @@ module nfe_uoc_build_equiv_top
     assert (u_original.lines_left_q == u_mutant.lines_left_q);
     assert (u_original.rr_q == u_mutant.rr_q);
     assert (u_original.total_q == u_mutant.total_q);
+    assert (u_original.fill_rd_q == u_mutant.fill_rd_q);
+    assert (u_original.fill_tried_q == u_mutant.fill_tried_q);
+    assert (u_original.fill_way_q == u_mutant.fill_way_q);
     assert (!u_original.open_q || (u_original.fill_q == u_mutant.fill_q));
   end
 

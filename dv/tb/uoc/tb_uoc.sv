@@ -691,6 +691,18 @@ module tb_uoc
       pending_valid = 0;
     end
 
+    // events timed to the read or the rewrite of a filled line
+    if ((fill_event != 0) && ((fill_event == 1) ? dut.u_build.fill_read : dut.u_build.fill_rd_q)) begin
+      if (fill_event == 3) begin
+        force_fence = 1;
+      end else begin
+        force_evict = 1;
+        force_evict_line = translate(64'h1f00) >> 6;
+      end
+      fill_event = 0;
+      fill_events++;
+    end
+
     // forced events of the directed scenarios
     if (force_evict) begin
       force_evict = 0;
@@ -1110,6 +1122,22 @@ module tb_uoc
   function automatic logic [$clog2(UOC_SETS)-1:0] write_set_of(block_t b);
     return ($clog2(UOC_SETS))'(b.start >> 5);
   endfunction
+
+  // appends that filled the chain's last line, and the valid lines of one set
+  int unsigned fills;
+  int unsigned fill_event;
+  int unsigned fill_events;
+
+  always @(posedge clk) begin
+    if (!rst && dut.u_build.fill) fills++;
+  end
+
+  function automatic int unsigned lines_in_set(longint unsigned va);
+    int unsigned count;
+    count = 0;
+    for (int w = 0; w < UOC_WAYS; w++) count += dut.u_tags.valid_q[(va>>5)%UOC_SETS][w];
+    return count;
+  endfunction
   int unsigned dec_delay;
   int unsigned dec_wait;
   longint unsigned checks;
@@ -1319,6 +1347,63 @@ module tb_uoc
         run_block(64'h1f00, 15, 1);
         run_block(64'h1f08, 3, 1);
       end
+      "uoc_append_fills_last_line": begin
+        // 1f00 leaves four micro-ops in one line, and 1f08 fills its two free slots before it
+        // takes a second line
+        run_block(64'h1f00, 3, 2);
+        run_block(64'h1f00, 3, 1);
+        run_block(64'h1f08, 3, 2);
+        if (fills != 1) fail($sformatf("%0d line fills, 1 expected", fills));
+        if (lines_in_set(64'h1f00) != 2) begin
+          fail($sformatf("window 1f00 holds %0d lines, 2 expected", lines_in_set(64'h1f00)));
+        end
+        run_block(64'h1f08, 3, 1);
+        run_block(64'h1f00, 7, 1);
+        run_block(64'h1f04, 3, 1);
+        run_block(64'h1f0c, 1, 1);
+
+        // two appends after one redirect fill a line each
+        force_fence = 1;
+        tick(3);
+        fill_plain(64'h1f00, 64'h2100);
+        fills = 0;
+        run_block(64'h1f00, 3, 2);
+        force_redirect = 1;
+        tick(1);
+        script.push_back('{64'h1f08, 3, 2});
+        script.push_back('{64'h1f10, 3, 2});
+        tick(80);
+        if (fills != 2) fail($sformatf("%0d line fills after one redirect, 2 expected", fills));
+        if (lines_in_set(64'h1f00) != 2) begin
+          fail($sformatf("window 1f00 holds %0d lines, 2 expected", lines_in_set(64'h1f00)));
+        end
+        run_block(64'h1f00, 11, 1);
+      end
+      "uoc_append_report_meets_read", "uoc_append_report_meets_fill",
+      "uoc_append_fence_meets_fill": begin
+        // an I-cache report of the window's line in the cycle of the read or of the rewrite of
+        // the chain's last line, or FENCE.I in the cycle of the rewrite
+        run_block(64'h1f00, 3, 2);
+        run_block(64'h1f00, 3, 1);
+        case (name)
+          "uoc_append_report_meets_read": fill_event = 1;
+          "uoc_append_report_meets_fill": fill_event = 2;
+          default: fill_event = 3;
+        endcase
+        force_redirect = 1;
+        tick(1);
+        script.push_back('{64'h1f08, 3, 2});
+        tick(60);
+        if (fill_events != 1) fail("the event did not meet the fill");
+        if (fills != 0) fail($sformatf("%0d line fills after the invalidation", fills));
+        if (lines_in_set(64'h1f00) != 0) begin
+          fail($sformatf("window 1f00 holds %0d lines after the invalidation",
+                         lines_in_set(64'h1f00)));
+        end
+        run_block(64'h1f00, 3, 2);
+        run_block(64'h1f08, 3, 2);
+        run_block(64'h1f00, 7, 1);
+      end
       "uoc_replace_round_robin": begin
         // every new window hits and every old one misses, as no way was taken twice
         replace_fill_twice();
@@ -1424,6 +1509,9 @@ module tb_uoc
     lookup_with_write = 0;
     lookup_at_write = 0;
     write_meetings = 0;
+    fills = 0;
+    fill_event = 0;
+    fill_events = 0;
     dec_delay = 0;
     dec_wait = 0;
     checks = 0;
@@ -1530,10 +1618,10 @@ module tb_uoc
       end
     end
     $display(
-        "%s tb_uoc seed=%0d mode=%s sets=%0d cycles=%0d pops=%0d hits=%0d (%0d%%) s5=%0d uops=%0d must_miss=%0d resets=%0d fences=%0d sfences=%0d corrections=%0d flips=%0d checks=%0d",
+        "%s tb_uoc seed=%0d mode=%s sets=%0d cycles=%0d pops=%0d hits=%0d (%0d%%) s5=%0d uops=%0d must_miss=%0d resets=%0d fences=%0d sfences=%0d corrections=%0d flips=%0d fills=%0d checks=%0d",
         (errors == 0 && (directed || hits > 0) && (mode != "loop" || hits * 100 >= pops * min_hit)) ? "PASS" : "FAIL",
         seed, mode, UOC_SETS, cycles, pops, hits, pops == 0 ? 0 : hits * 100 / pops, s5_hits,
-        streamed_uops, must_miss_seen, resets, fences, sfences, corrections, flips, checks);
+        streamed_uops, must_miss_seen, resets, fences, sfences, corrections, flips, fills, checks);
     $finish;
   end
 
