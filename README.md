@@ -128,7 +128,7 @@ environment by `make spike`.
 
 Every figure comes from a line of `dv/tests/cases/top_runs.txt`, run by
 `make test` (the harness prints the figures at the end of each run), unless
-the run column names another target. Targets are the customer's. Sustained
+the run column names another target. Targets are the specification's. Sustained
 delivery is taken over the last 20,000-cycle window with `uop_ready_i` always
 high and no mispredict.
 
