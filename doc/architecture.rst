@@ -517,7 +517,11 @@ Build
 ~~~~~
 
 A decoded block's record goes from the decision to a build record queue.
-The build buffer has two halves. One collects a block's micro-ops from the
+The build buffer finds the record of the block on the decoder output by its
+FTQ index, among the queued records and the one being pushed. The second is
+needed because ``nfe_align`` pops a block of three decode groups with its last
+group, in the cycle in which the decoder delivers the first. The build buffer
+has two halves. One collects a block's micro-ops from the
 decoder output, up to sixteen, while the other writes the lines of the block
 before it, one per cycle, first the window of the block start and then the
 next one. The last line of a window and the first of the next are written in

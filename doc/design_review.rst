@@ -352,10 +352,13 @@ their part is built.
      - target missed
      - An append fills the free slots of the chain's last line before it takes
        a new way, rewriting that line whole.
-     - bench case ``uoc_append_fills_last_line``; the straight loop is the
-       kernel ``uoc_half_straight_offset`` with ``--expect-hit-rate 95``,
-       which reaches 38.23% (7.39% before the fill) and is listed as a known
-       failure; no RVC-dense kernel yet
+     - bench cases ``uoc_append_fills_last_line``,
+       ``uoc_append_fill_then_new_lines`` and
+       ``uoc_append_fill_keeps_own_lines``; the straight loop is the kernel
+       ``uoc_half_straight_head4`` with ``--expect-hit-rate 95``, which
+       reaches 38.23% (7.40% before the fill) and is listed as a known
+       failure, and the RVC-dense kernel ``uoc_half_rvc_fused`` reaches
+       97.45%
    * - R21
      - A draft counted capacity in lines as the design stores code, which
        would have excused code entered at random offsets from the 95% target.

@@ -477,12 +477,37 @@ leaves one fill per redirect, is killed by the second half of
 ``uoc_append_fills_last_line``, which expects two fills after one redirect.
 
 Seven rows survived, and ``tb-uoc-replace`` at 16 sets does not kill them
-either. They are recorded as survived, with their reason in the note column.
-Rows 87 and 107 are equivalent by reading and have no miter. Row 94 changes
-only bits that no reader uses. Rows 84, 93, 98 and 106 change which lines stay
-resident (a clear or an ageing in a cycle without a write, an extra I-cache
-line named, one line more or less per append), which costs hits and no test
-measures.
+either. They were followed up as below.
+
+=== ======================================================== =====================================
+id  fault                                                    result
+=== ======================================================== =====================================
+87  reset and flush set ``fill_tried_q``                     proved equivalent in 668 seconds
+                                                             (see Rows 87 and 107)
+94  a line written without a fill copies ``way_b`` from the  killed by ``tb-uoc`` at 16 sets, seed
+    last line of the chain, or from way 0 without a chain    1, through the checker assertion that
+                                                             a line without ``has_b`` stores
+                                                             ``way_b`` as zero
+98  a filled line names the next I-cache line in way         killed by the bench case
+    ``way_b``                                                ``uoc_append_fill_keeps_own_lines``
+106 a fill takes one of the new lines that the chain allows, the bench case
+    and a new line takes none                                ``uoc_append_fill_then_new_lines``
+107 ``>=`` in place of ``>`` in the minimum of the           proved equivalent in 1,127 seconds
+    micro-ops left and the free slots                        (see Rows 87 and 107)
+=== ======================================================== =====================================
+
+``uoc_append_fill_keeps_own_lines`` builds window 1f00 with a fill and then
+reports the line after it, whose way is 0 in the bench's I-cache, and expects
+the window to hit. ``uoc_append_fill_then_new_lines`` builds a chain of two
+lines whose second line has free slots, and then appends a block that fills it
+and needs a third line. It expects one fill, three lines and a hit of the
+appended block.
+
+Rows 84 and 93 change only which lines stay resident. Row 84 clears the other
+lines of the victim's window in every cycle without a line write, and row 93
+ages a line in every cycle of the write phase. They name the harness on
+``sw/uoc_half.elf`` with ``--expect-hit-rate 95``, the top-level run whose
+figure lies nearest its target.
 
 Replacement order
 ~~~~~~~~~~~~~~~~~
@@ -641,6 +666,19 @@ seconds at a load average of 3 to 8, most of it the induction step. With
 result within 15 to 18 minutes. The miter fails its base case at step 1 with
 ``open_q <= 1'b1;`` in place of the row's fault, and with ``assign age_set_o
 = ~set;``.
+
+Rows 87 and 107
+~~~~~~~~~~~~~~~
+
+Both rows use the miter of row 33. Row 107 changes no register, so the paired
+state of row 33 holds as it is. For row 87, ``87.sby`` defines ``ROW_87``, which
+pairs ``fill_tried_q`` only while ``busy_q`` is set, in the first-cycle
+assumption and in the assertion. ``fill_tried_q`` is read only through
+``fill_want``, which needs ``busy_q``, and it is cleared in every cycle without
+``busy_q``, so this pairing is 1-inductive. Both pass by k-induction at depth 1
+with ``smtbmc bitwuzla``, row 107 in 1,127 seconds and row 87 in 668 seconds,
+at a load average near 30. A first run of row 87 without the pairing in the
+first-cycle assumption failed its base case in step 0, as expected.
 
 Row 49
 ~~~~~~

@@ -59,6 +59,8 @@ module nfe_uoc_chk
     input logic [SET_W-1:0] wr_set_i,
     input logic [SLOT_W-1:0] wr_way_i,
     input logic [IC_WAY_W-1:0] wr_way_a_i,
+    input logic wr_has_b_i,
+    input logic [IC_WAY_W-1:0] wr_way_b_i,
 
     input logic fill_rd_i,
     input logic [SET_W-1:0] fill_rd_set_i,
@@ -275,6 +277,12 @@ module nfe_uoc_chk
       (wr_set_i == $past(fill_rd_set_i)) && (wr_way_a_i == fill_old_way_a_i))
   else $error("nfe_uoc: line fill without the read of its line");
 
+  // the second I-cache way of a line is zero unless the line holds bytes of that line, so that no
+  // stale way from another tag reaches a written one
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      (wr_valid_i && !wr_has_b_i) |-> (wr_way_b_i == '0))
+  else $error("nfe_uoc: line written with a second I-cache way but no bytes in that line");
+
 endmodule
 
 bind nfe_uoc nfe_uoc_chk #(
@@ -324,6 +332,8 @@ bind nfe_uoc nfe_uoc_chk #(
     .wr_set_i(wr_set),
     .wr_way_i(wr_way),
     .wr_way_a_i(wr_tag.way_a),
+    .wr_has_b_i(wr_tag.has_b),
+    .wr_way_b_i(wr_tag.way_b),
     .fill_rd_i(fill_rd),
     .fill_rd_set_i(fill_rd_set),
     .fill_rd_way_i(fill_rd_way),

@@ -25,7 +25,7 @@ TB_UOC_CASES ?= uoc_incl_cross_line_evict uoc_incl_cross_line_build_drop uoc_bui
   uoc_incl_sfence_page_other_line uoc_incl_page_cross_window uoc_fused_pair_block_end \
   uoc_build_report_meets_write uoc_replace_round_robin uoc_meta_write_meets_lookup \
   uoc_append_fills_last_line uoc_append_report_meets_read uoc_append_report_meets_fill \
-  uoc_append_fence_meets_fill
+  uoc_append_fence_meets_fill uoc_append_fill_then_new_lines uoc_append_fill_keeps_own_lines
 TB_UOC_REPLACE_SETS ?= 64
 TB_UOC_REPLACE_CASES ?= uoc_replace_round_robin uoc_replace_aging
 

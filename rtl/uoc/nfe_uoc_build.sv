@@ -91,6 +91,8 @@ module nfe_uoc_build
 
   // the record of the decoder's block; records in front of it belong to blocks that never
   // reached the decoder output whole, and a block without a record is not built
+  logic head_new;
+
   always_comb begin
     head_valid = 1'b0;
     head_at = rec_rd_q;
@@ -102,9 +104,24 @@ module nfe_uoc_build
         head_at = at;
       end
     end
+
+    // nfe_align pops a block of three groups with its last one, in the cycle in which the
+    // decoder delivers the first, so the record being pushed is searched as well
+    head_new = !head_valid && brec_push_i && !flush && (rec_count_q < REC_COUNT_W'(REC_DEPTH)) &&
+        (brec_i.ftq_idx == build.ftq_idx);
+    if (head_new) begin
+      head_valid = 1'b1;
+      head_at = rec_wr_q;
+    end
   end
 
-  assign head = rec_q[head_at];
+  always_comb begin
+    head = rec_q[head_at];
+    if (head_new) begin
+      head = brec_i;
+      head.buildable = brec_i.buildable && !lines_reported(brec_i);
+    end
+  end
   assign rec_drop = REC_COUNT_W'(REC_PTR_W'(head_at - rec_rd_q)) + REC_COUNT_W'(1);
   // a full queue drops its oldest record, whose block then is not built
   assign rec_push = brec_push_i && !flush;

@@ -197,11 +197,16 @@ module nfe_uoc_build_equiv_top
       assume (u_original.rr_q == u_mutant.rr_q);
       assume (u_original.total_q == u_mutant.total_q);
       assume (u_original.fill_rd_q == u_mutant.fill_rd_q);
+`ifdef ROW_87
+      assume (!u_original.busy_q || (u_original.fill_tried_q == u_mutant.fill_tried_q));
+`else
       assume (u_original.fill_tried_q == u_mutant.fill_tried_q);
+`endif
       assume (u_original.fill_way_q == u_mutant.fill_way_q);
     end
 
-    // the paired state: every register equal, and fill_q equal while a block is open
+    // the paired state: every register equal, and fill_q equal while a block is open. Row 87
+  // pairs fill_tried_q only while busy_q is set, since reset and flush clear busy_q as well
     assert (u_original.rec_rd_q == u_mutant.rec_rd_q);
     assert (u_original.rec_wr_q == u_mutant.rec_wr_q);
     assert (u_original.rec_count_q == u_mutant.rec_count_q);
@@ -220,7 +225,11 @@ module nfe_uoc_build_equiv_top
     assert (u_original.rr_q == u_mutant.rr_q);
     assert (u_original.total_q == u_mutant.total_q);
     assert (u_original.fill_rd_q == u_mutant.fill_rd_q);
+`ifdef ROW_87
+    assert (!u_original.busy_q || (u_original.fill_tried_q == u_mutant.fill_tried_q));
+`else
     assert (u_original.fill_tried_q == u_mutant.fill_tried_q);
+`endif
     assert (u_original.fill_way_q == u_mutant.fill_way_q);
     assert (!u_original.open_q || (u_original.fill_q == u_mutant.fill_q));
   end

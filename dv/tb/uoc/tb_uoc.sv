@@ -1379,6 +1379,34 @@ module tb_uoc
         end
         run_block(64'h1f00, 11, 1);
       end
+      "uoc_append_fill_then_new_lines": begin
+        // 1f00 fills one line and 1f0c starts a second with two micro-ops, then 1f10 fills that
+        // line and still takes the third way that the chain allows
+        run_block(64'h1f00, 5, 2);
+        run_block(64'h1f00, 5, 1);
+        run_block(64'h1f0c, 1, 2);
+        run_block(64'h1f0c, 1, 1);
+        run_block(64'h1f10, 7, 2);
+        if (fills != 1) fail($sformatf("%0d line fills, 1 expected", fills));
+        if (lines_in_set(64'h1f00) != 3) begin
+          fail($sformatf("window 1f00 holds %0d lines, 3 expected", lines_in_set(64'h1f00)));
+        end
+        run_block(64'h1f10, 7, 1);
+        run_block(64'h1f00, 15, 1);
+      end
+      "uoc_append_fill_keeps_own_lines": begin
+        // a filled line names the I-cache line of its window alone, so the report of the next
+        // line leaves it valid
+        run_block(64'h1f40, 3, 2);
+        run_block(64'h1f00, 3, 2);
+        run_block(64'h1f00, 3, 1);
+        run_block(64'h1f08, 3, 2);
+        if (fills != 1) fail($sformatf("%0d line fills, 1 expected", fills));
+        evict_va(64'h1f40);
+        tick(3);
+        run_block(64'h1f00, 7, 1);
+        run_block(64'h1f04, 3, 1);
+      end
       "uoc_append_report_meets_read", "uoc_append_report_meets_fill",
       "uoc_append_fence_meets_fill": begin
         // an I-cache report of the window's line in the cycle of the read or of the rewrite of
