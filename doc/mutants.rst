@@ -305,10 +305,10 @@ the row, from bash ``times``), and then
 ``N killed, N proved equivalent, N survived, N not run``. ``.ci/run`` copies
 these lines into its output. The script fails when a row was not run,
 when a proof failed, or when a survivor is neither waived nor recorded as
-``survived``. A row recorded as ``survived`` would be an open finding listed
-among the known issues of the README, and the script names it as a known
-survivor. No row has that status at present. A row recorded as killed that survives
-fails the target.
+``survived``. A row recorded as ``survived`` is an open finding listed among
+the known issues of the README, and the script names it as a known survivor.
+Rows 84 and 93 have that status at present. A row recorded as killed that
+survives fails the target.
 
 ================== =================== ==========================================
 variable           default             meaning
@@ -373,8 +373,8 @@ ctrl    4       2      5        0          1        0
 decode  4       9      13       0          0        0
 fetch   5       3      8        0          0        0
 ftq     1       0      1        0          0        0
-uoc     25      24     41       1          0        7
-total   50      49     87       3          2        7
+uoc     25      24     44       3          0        2
+total   50      49     90       5          2        2
 ======= ======= ====== ======== ========== ======== ========
 
 The first full run of the table took 44 minutes 28 seconds with
@@ -485,13 +485,16 @@ id  fault                                                    result
 87  reset and flush set ``fill_tried_q``                     proved equivalent in 668 seconds
                                                              (see Rows 87 and 107)
 94  a line written without a fill copies ``way_b`` from the  killed by ``tb-uoc`` at 16 sets, seed
-    last line of the chain, or from way 0 without a chain    1, through the checker assertion that
-                                                             a line without ``has_b`` stores
-                                                             ``way_b`` as zero
+    last line of the chain, or from way 0 without a chain    1, in 135 seconds, through the
+                                                             checker assertion that a line
+                                                             without ``has_b`` stores ``way_b``
+                                                             as zero
 98  a filled line names the next I-cache line in way         killed by the bench case
     ``way_b``                                                ``uoc_append_fill_keeps_own_lines``
-106 a fill takes one of the new lines that the chain allows, the bench case
+                                                             in 64 seconds
+106 a fill takes one of the new lines that the chain allows, killed by the bench case
     and a new line takes none                                ``uoc_append_fill_then_new_lines``
+                                                             in 444 seconds
 107 ``>=`` in place of ``>`` in the minimum of the           proved equivalent in 1,127 seconds
     micro-ops left and the free slots                        (see Rows 87 and 107)
 === ======================================================== =====================================
@@ -507,7 +510,8 @@ Rows 84 and 93 change only which lines stay resident. Row 84 clears the other
 lines of the victim's window in every cycle without a line write, and row 93
 ages a line in every cycle of the write phase. They name the harness on
 ``sw/uoc_half.elf`` with ``--expect-hit-rate 95``, the top-level run whose
-figure lies nearest its target.
+figure lies nearest its target. Neither has been run with that test yet, so
+both stay recorded as survived.
 
 Replacement order
 ~~~~~~~~~~~~~~~~~
