@@ -144,6 +144,23 @@ Its 12 eligible lines were 3 control and 9 datapath lines, so the draw took
 all of them. Rows 69, 76 and 77 did not build and were removed (see Removed
 rows).
 
+The fifth draw added rows 78 to 107 after an append learned to fill the
+chain's last line. It excluded every file of the units except
+``nfe_uoc_build.sv`` and ``nfe_uoc.sv``, and its pattern keeps the lines of
+the fill and of the write enables it changed:
+
+.. code-block:: text
+
+   DRAW_MATCH='^rtl/uoc/nfe_uoc_build\.sv:.*(fill_(want|read|rd|tried|way)|fill\b|kept|last_count|last_tag|last_way|write_new|\broom\b|line_tag\.first = at)|^rtl/uoc/nfe_uoc\.sv:.*fill_r' \
+     dv/mutants/draw.sh 60 EXCLUDED_FILE...
+
+Its 30 eligible lines were 16 control and 14 datapath lines. The first call of
+this draw numbered its rows from 76, after the removed rows 76 and 77, and
+used a pattern that also kept unchanged lines of the build buffer
+(``fill_sel_q`` and ``fill_q``). Those rows were taken out before they were
+run, and the draw was made again with the pattern above and its rows numbered
+from 78.
+
 Table
 -----
 
@@ -288,10 +305,10 @@ the row, from bash ``times``), and then
 ``N killed, N proved equivalent, N survived, N not run``. ``.ci/run`` copies
 these lines into its output. The script fails when a row was not run,
 when a proof failed, or when a survivor is neither waived nor recorded as
-``survived``. A row recorded as ``survived`` would be an open finding listed
-among the known issues of the README, and the script names it as a known
-survivor. No row has that status at present. A row recorded as killed that survives
-fails the target.
+``survived``. A row recorded as ``survived`` is an open finding listed among
+the known issues of the README, and the script names it as a known survivor.
+Rows 84 and 93 have that status at present. A row recorded as killed that
+survives fails the target.
 
 ================== =================== ==========================================
 variable           default             meaning
@@ -345,25 +362,20 @@ builds start first.
 Results
 -------
 
-The table holds 69 rows, 34 of control and 35 of datapath lines.
+The table holds 99 rows, 50 of control and 49 of datapath lines.
 
-======= ======= ====== ======== ========== ========
-unit    control data   killed   equivalent waived
-======= ======= ====== ======== ========== ========
-bpu     11      8      16       2          1
-common  0       3      3        0          0
-ctrl    4       2      5        0          1
-decode  4       9      13       0          0
-fetch   5       3      8        0          0
-ftq     1       0      1        0          0
-uoc     9       10     18       1          0
-total   34      35     64       3          2
-======= ======= ====== ======== ========== ========
-
-Rows 66 to 75 are killed by ``tb-uoc TB_UOC_SETS=16 TB_UOC_SEEDS=1``, except
-row 72, which hides tag and metadata parity errors. The bench makes few flips,
-and the harness with ``--uoc-parity-flips 50`` on ``sw/bb8.elf`` (seed 2)
-kills it.
+======= ======= ====== ======== ========== ======== ========
+unit    control data   killed   equivalent waived   survived
+======= ======= ====== ======== ========== ======== ========
+bpu     11      8      16       2          1        0
+common  0       3      3        0          0        0
+ctrl    4       2      5        0          1        0
+decode  4       9      13       0          0        0
+fetch   5       3      8        0          0        0
+ftq     1       0      1        0          0        0
+uoc     25      24     44       3          0        2
+total   50      49     90       5          2        2
+======= ======= ====== ======== ========== ======== ========
 
 The first full run of the table took 44 minutes 28 seconds with
 ``MUTANT_JOBS=3`` and ``MUTANT_THREADS=2`` on a shared machine. Rows 33, 48
@@ -452,6 +464,54 @@ run again after two additions to the bench:
 
 The case fails at block 0xe060 under row 58 and at 0xe040 under row 60, and
 the watchdog then ends both runs. The clean bench passes both additions.
+
+Line metadata and line fill
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows 66 to 107 ran with ``MUTANT_JOBS`` of 2 and 3 and ``MUTANT_THREADS=1``,
+first with ``tb-uoc TB_UOC_SETS=16 TB_UOC_SEEDS=1`` for every row. That test
+killed 30 of them. Row 72, which hides tag and metadata parity errors,
+survived it, because the bench makes few flips, and is killed by the harness
+with ``--uoc-parity-flips 50`` on ``sw/bb8.elf`` (seed 2). Row 83, which
+leaves one fill per redirect, is killed by the second half of
+``uoc_append_fills_last_line``, which expects two fills after one redirect.
+
+Seven rows survived, and ``tb-uoc-replace`` at 16 sets does not kill them
+either. They were followed up as below.
+
+=== ======================================================== =====================================
+id  fault                                                    result
+=== ======================================================== =====================================
+87  reset and flush set ``fill_tried_q``                     proved equivalent in 668 seconds
+                                                             (see Rows 87 and 107)
+94  a line written without a fill copies ``way_b`` from the  killed by ``tb-uoc`` at 16 sets, seed
+    last line of the chain, or from way 0 without a chain    1, in 135 seconds, through the
+                                                             checker assertion that a line
+                                                             without ``has_b`` stores ``way_b``
+                                                             as zero
+98  a filled line names the next I-cache line in way         killed by the bench case
+    ``way_b``                                                ``uoc_append_fill_keeps_own_lines``
+                                                             in 64 seconds
+106 a fill takes one of the new lines that the chain allows, killed by the bench case
+    and a new line takes none                                ``uoc_append_fill_then_new_lines``
+                                                             in 444 seconds
+107 ``>=`` in place of ``>`` in the minimum of the           proved equivalent in 1,127 seconds
+    micro-ops left and the free slots                        (see Rows 87 and 107)
+=== ======================================================== =====================================
+
+``uoc_append_fill_keeps_own_lines`` builds window 1f00 with a fill and then
+reports the line after it, whose way is 0 in the bench's I-cache, and expects
+the window to hit. ``uoc_append_fill_then_new_lines`` builds a chain of two
+lines whose second line has free slots, and then appends a block that fills it
+and needs a third line. It expects one fill, three lines and a hit of the
+appended block.
+
+Rows 84 and 93 change only which lines stay resident. Row 84 clears the other
+lines of the victim's window in every cycle without a line write, and row 93
+ages a line in every cycle of the write phase. They name the harness on
+``sw/uoc_half.elf`` with ``--expect-hit-rate 95``, the top-level run whose
+figure lies nearest its target. Neither has been run with that test yet, so
+both stay recorded as survived.
 
 Replacement order
 ~~~~~~~~~~~~~~~~~
@@ -610,6 +670,19 @@ seconds at a load average of 3 to 8, most of it the induction step. With
 result within 15 to 18 minutes. The miter fails its base case at step 1 with
 ``open_q <= 1'b1;`` in place of the row's fault, and with ``assign age_set_o
 = ~set;``.
+
+Rows 87 and 107
+~~~~~~~~~~~~~~~
+
+Both rows use the miter of row 33. Row 107 changes no register, so the paired
+state of row 33 holds as it is. For row 87, ``87.sby`` defines ``ROW_87``, which
+pairs ``fill_tried_q`` only while ``busy_q`` is set, in the first-cycle
+assumption and in the assertion. ``fill_tried_q`` is read only through
+``fill_want``, which needs ``busy_q``, and it is cleared in every cycle without
+``busy_q``, so this pairing is 1-inductive. Both pass by k-induction at depth 1
+with ``smtbmc bitwuzla``, row 107 in 1,127 seconds and row 87 in 668 seconds,
+at a load average near 30. A first run of row 87 without the pairing in the
+first-cycle assumption failed its base case in step 0, as expected.
 
 Row 49
 ~~~~~~
