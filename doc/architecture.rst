@@ -375,8 +375,15 @@ The final prediction of each block is read from the FTQ when the block leaves
 the I-cache tag stage and is held in a small queue beside the I-cache output
 queue, so the predecode logic starts from flops. Lanes are ranked with a
 parallel prefix count over the 16 parcels. A block takes one cycle per group of
-six instructions, and a 32-bit instruction completed from the next block takes
-a group of its own.
+six instructions. A 32-bit instruction completed from the next block (the
+straddler) takes lane 0 of that block's first group, and the block's own
+instructions follow it in lanes 1 to 5, so a straddle costs no cycle of its
+own. The straddler keeps the FTQ index, offset and prediction fields of its own
+block and is that block's last instruction, and the group flags it
+(``tail`` of ``nfe_inst_if``). The straddler goes alone in two cases. When the
+next block is a hit, it is the only instruction of the group. When the next
+block's fault lies on its first parcel, the straddler becomes the fault
+micro-op of its own block and nothing of the next block follows it.
 
 ``nfe_align`` takes a block only together with the micro-op cache decision of
 the same FTQ index and removes both in one cycle. A hit block leaves in one
@@ -394,6 +401,24 @@ illegal encodings and fetch faults into fault micro-ops. Its second stage
 advances only when the skid buffer ahead of the queue is ready, and that ready
 is a flop, so the ready path into ``nfe_align`` and the I-cache starts at a
 register.
+
+Every write of ``nfe_decode`` holds micro-ops of one block, as the micro-op
+queue and the build buffer of the micro-op cache expect. In a group with a
+straddler, the held LUI or AUIPC and the straddler belong to the older block.
+They fuse with each other but never with the next block's first instruction.
+The second stage writes them, after any micro-ops of the same block left
+from the cycle before, and puts the rest of the group in a carry register of up
+to seven micro-ops. The carry register is written in the next cycle, joined by
+the next group's micro-ops of the same block when they fit the eight lanes of a
+write. A block's micro-ops and their FTQ indices are therefore the same as
+when the straddler had a group of its own, and only their split over the
+writes changes. The second stage stops for one cycle only when the carry
+register holds another block than the straddler's while a group brings a
+straddler and the next block's micro-ops. This happens after a block that
+holds nothing but a straddler. While the carry register waits for the queue, an
+empty first stage takes no group, so that the waiting write does not change.
+An illegal straddler becomes a fault micro-op that drops the rest of the
+group.
 
 Micro-op queue
 --------------

@@ -481,8 +481,11 @@ limit L is 16 parcels or the number of parcels to the end of the 4 KiB page,
 whichever is smaller. The block ends at its final predicted end, given as the
 offset of its last parcel. An instruction belongs to the block that holds its
 first parcel, and a 32-bit instruction that starts on the last parcel of a
-block takes its second parcel from the next block. A block whose only parcel is
-the second half of such an instruction holds no instruction.
+block takes its second parcel from the next block. Such an instruction is the
+last micro-op of its own block, with that block's FTQ index, offset and
+prediction fields. When its second parcel faults, its fault micro-op is the
+last micro-op delivered before the next redirect. A block whose only parcel is the
+second half of such an instruction holds no instruction.
 
 Blocks are numbered by FTQ index in ring order. Micro-ops are delivered in
 block order, and within a block in address order.

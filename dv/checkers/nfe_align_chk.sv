@@ -10,6 +10,7 @@ module nfe_align_chk
     input inst_t [DECODE_W-1:0] inst_i,
     input ftq_idx_t ftq_idx_i,
     input logic block_end_i,
+    input logic tail_i,
     input logic blk_valid_i,
     input logic blk_ready_i,
     input ftq_idx_t blk_ftq_idx_i,
@@ -51,7 +52,10 @@ module nfe_align_chk
       top_lane[lane] = inst_v_i[lane] && ((lane == DECODE_W - 1) || !inst_v_i[lane+1]);
       lane_ok[lane]  = 1'b1;
       if (lane > 0 && inst_v_i[lane] && !inst_v_i[lane-1]) lane_ok[lane] = 1'b0;
-      if (inst_v_i[lane]) begin
+      if (inst_v_i[lane] && tail_i && (lane == 0)) begin
+        // the straddler ends the block before the rest of the group
+        if (!inst_i[lane].last || (inst_i[lane].ftq_idx == ftq_idx_i)) lane_ok[lane] = 1'b0;
+      end else if (inst_v_i[lane]) begin
         if (inst_i[lane].ftq_idx != ftq_idx_i) lane_ok[lane] = 1'b0;
         if (inst_i[lane].last && !(top_lane[lane] && block_end_i)) lane_ok[lane] = 1'b0;
         if (top_lane[lane] && block_end_i && !inst_i[lane].last) lane_ok[lane] = 1'b0;
@@ -103,6 +107,8 @@ module nfe_align_chk
   assert property (@(posedge clk_i) disable iff (rst_i) valid_i |-> &order_ok)
   else $error("align offsets not contiguous, lanes %b ok %b", inst_v_i, order_ok);
   assert property (@(posedge clk_i) disable iff (rst_i) valid_i |-> (inst_v_i != '0) || block_end_i);
+  a_tail_in_lane0 :
+  assert property (@(posedge clk_i) disable iff (rst_i) valid_i && tail_i |-> inst_v_i[0]);
 
   // a group is held until decode takes it
   assert property (@(posedge clk_i) disable iff (rst_i)
@@ -114,6 +120,8 @@ module nfe_align_chk
       ftq_idx_i
   ) && $stable(
       block_end_i
+  ) && $stable(
+      tail_i
   ));
 
   for (genvar lane = 0; lane < DECODE_W; lane++) begin : g_known
@@ -182,6 +190,7 @@ bind nfe_align nfe_align_chk u_align_chk (
     .inst_i(inst.inst),
     .ftq_idx_i(inst.ftq_idx),
     .block_end_i(inst.block_end),
+    .tail_i(inst.tail),
     .blk_valid_i(blk.valid),
     .blk_ready_i(blk.ready),
     .blk_ftq_idx_i(blk.ftq_idx),

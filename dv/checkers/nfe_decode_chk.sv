@@ -9,7 +9,12 @@ module nfe_decode_chk
     input logic [UOPQ_IN_W-1:0] uop_v_i,
     input uop_t [UOPQ_IN_W-1:0] uop_i,
     input ftq_idx_t ftq_idx_i,
-    input logic block_end_i
+    input logic block_end_i,
+    input logic merge_tail_i,
+    input logic merge_body_i,
+    input logic [3:0] carry_count_i,
+    input logic [3:0] tail_count_i,
+    input logic [3:0] body_count_i
 );
 
   localparam int unsigned SPAN_W = OFF_W + 2;
@@ -122,6 +127,12 @@ module nfe_decode_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
       valid_i && open_q && !flush_i |-> ftq_idx_i == open_idx_q);
 
+  // a straddler and the older micro-ops of its block fit one write
+  a_merge_fits :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      valid_i && (merge_tail_i || merge_body_i) |->
+      carry_count_i + (merge_tail_i ? tail_count_i : body_count_i) <= 4'(UOPQ_IN_W));
+
   for (genvar lane = 0; lane < UOPQ_IN_W; lane++) begin : g_known
     assert property (@(posedge clk_i) disable iff (rst_i) valid_i && uop_v_i[lane] |-> !$isunknown(
         uop_i[lane]
@@ -139,5 +150,10 @@ bind nfe_decode nfe_decode_chk u_decode_chk (
     .uop_v_i(uop.uop_v),
     .uop_i(uop.uop),
     .ftq_idx_i(uop.ftq_idx),
-    .block_end_i(uop.block_end)
+    .block_end_i(uop.block_end),
+    .merge_tail_i(merge_tail),
+    .merge_body_i(merge_body),
+    .carry_count_i(4'(carry_q.count)),
+    .tail_count_i(4'(tail_seg.count)),
+    .body_count_i(4'(body_seg.count))
 );

@@ -51,6 +51,7 @@ module nfe_align
   inst_t [DECODE_W-1:0] out_inst_q;
   ftq_idx_t out_idx_q;
   logic out_end_q;
+  logic out_tail_q;
   logic [COUNT_W-1:0] base_q;
   logic tail_done_q;
   logic part_valid_q;
@@ -116,6 +117,9 @@ module nfe_align
   logic pop;
   logic straddle_turn;
   logic straddle_fault;
+  logic own_turn;
+  logic joined;
+  logic [COUNT_W-1:0] lead;
   logic final_group;
   logic emit_block;
   logic load_group;
@@ -124,6 +128,7 @@ module nfe_align
   inst_t [DECODE_W-1:0] group_inst;
   ftq_idx_t group_idx;
   logic group_end;
+  logic group_tail;
   fix_t fix_next;
 
   // predictions wait beside the blocks in the I-cache output queue
@@ -344,11 +349,17 @@ module nfe_align
   assign straddle_turn = part_valid_q && !tail_done_q;
   assign work = active && (out_free || (hit && !straddle_turn));
   assign straddle_fault = blk.fault && (blk.fault_off == '0);
-  assign final_group = (deliver_count <= base_q + GROUP);
+
+  // the straddler takes lane 0 of the first group of the block that completes it
+  assign own_turn = !hit && !(straddle_turn && straddle_fault);
+  assign joined = straddle_turn && own_turn;
+  assign lead = COUNT_W'(joined);
+
+  assign final_group = (deliver_count + lead <= base_q + GROUP);
   assign emit_block = (deliver_count > base_q) || !partial_capture;
   assign load_group = work && (straddle_turn || (!hit && emit_block));
-  assign finish_block = work && !hit && !straddle_turn && final_group;
-  assign pop = work && (hit || (straddle_turn ? straddle_fault : final_group));
+  assign finish_block = work && own_turn && final_group;
+  assign pop = work && (!own_turn || final_group);
 
   assign blk.ready = pop;
   assign uoc.dec_pop = pop;
@@ -356,23 +367,24 @@ module nfe_align
   // straddle report of a decoded block in the cycle it leaves
   assign uoc.str_valid = pop && !hit;
   assign uoc.str_ftq_idx = blk.ftq_idx;
-  assign uoc.str_straddle = partial_capture && !straddle_turn;
+  assign uoc.str_straddle = partial_capture && own_turn;
 
   // group of up to six instructions
   always_comb begin
     logic [COUNT_W-1:0] want;
     logic is_last;
+    int at;
 
     want = '0;
     is_last = 1'b0;
+    at = 0;
     group_v = '0;
     group_inst = '0;
     group_idx = blk.ftq_idx;
-    group_end = 1'b0;
+    group_end = final_group && !partial_capture;
+    group_tail = joined;
 
     if (straddle_turn) begin
-      group_idx = part_q.ftq_idx;
-      group_end = 1'b1;
       group_v[0] = 1'b1;
       group_inst[0].pc = part_q.pc;
       group_inst[0].bits = {parcel[0], part_q.bits};
@@ -386,32 +398,41 @@ module nfe_align
         group_inst[0].cause = blk.cause;
         group_inst[0].tval  = blk.fault_tval;
       end
-    end else begin
-      group_end = final_group && !partial_capture;
+      if (!joined) begin
+        group_idx = part_q.ftq_idx;
+        group_end = 1'b1;
+      end
+    end
+
+    // after a straddler the block's instructions move up one lane
+    if (own_turn) begin
       for (int lane = 0; lane < DECODE_W; lane++) begin
         want = base_q + COUNT_W'(lane);
         is_last = !partial_capture && (want + COUNT_W'(1) == deliver_count);
-        for (int p = 0; p < BLOCK_PARCELS; p++) begin
-          if (deliver[p] && (rank[p] == want)) begin
-            group_v[lane] = 1'b1;
-            group_inst[lane].pc = parcel_pc[p];
-            group_inst[lane].bits = is_rvc[p] ? {16'h0000, parcel[p]} : window[p];
-            group_inst[lane].rvc = is_rvc[p];
-            group_inst[lane].offset = OFF_W'(p);
-            if (fault_hit[p]) begin
-              group_inst[lane].bits  = '0;
-              group_inst[lane].rvc   = 1'b0;
-              group_inst[lane].fault = 1'b1;
-              group_inst[lane].cause = blk.cause;
-              group_inst[lane].tval  = blk.fault_tval;
+        at = lane + int'(lead);
+        if (at < DECODE_W) begin
+          for (int p = 0; p < BLOCK_PARCELS; p++) begin
+            if (deliver[p] && (rank[p] == want)) begin
+              group_v[at] = 1'b1;
+              group_inst[at].pc = parcel_pc[p];
+              group_inst[at].bits = is_rvc[p] ? {16'h0000, parcel[p]} : window[p];
+              group_inst[at].rvc = is_rvc[p];
+              group_inst[at].offset = OFF_W'(p);
+              if (fault_hit[p]) begin
+                group_inst[at].bits  = '0;
+                group_inst[at].rvc   = 1'b0;
+                group_inst[at].fault = 1'b1;
+                group_inst[at].cause = blk.cause;
+                group_inst[at].tval  = blk.fault_tval;
+              end
             end
           end
-        end
-        group_inst[lane].ftq_idx = blk.ftq_idx;
-        if (group_v[lane] && is_last) begin
-          group_inst[lane].last = 1'b1;
-          group_inst[lane].pred_taken = block_taken;
-          group_inst[lane].pred_target = block_next;
+          group_inst[at].ftq_idx = blk.ftq_idx;
+          if (group_v[at] && is_last) begin
+            group_inst[at].last = 1'b1;
+            group_inst[at].pred_taken = block_taken;
+            group_inst[at].pred_target = block_next;
+          end
         end
       end
     end
@@ -423,6 +444,7 @@ module nfe_align
       out_valid_q <= 1'b0;
       out_v_q <= '0;
       out_end_q <= 1'b0;
+      out_tail_q <= 1'b0;
       out_idx_q <= '0;
     end else if (flush_all) begin
       out_valid_q <= 1'b0;
@@ -431,8 +453,9 @@ module nfe_align
       out_valid_q <= load_group;
       out_v_q <= load_group ? group_v : '0;
       if (load_group) begin
-        out_end_q <= group_end;
-        out_idx_q <= group_idx;
+        out_end_q  <= group_end;
+        out_tail_q <= group_tail;
+        out_idx_q  <= group_idx;
       end
     end
   end
@@ -468,11 +491,9 @@ module nfe_align
         if (straddle_turn) begin
           part_valid_q <= 1'b0;
           part_keep_q  <= 1'b0;
-          if (straddle_fault) begin
-            stopped_q <= 1'b1;
-          end else if (!hit) begin
-            tail_done_q <= 1'b1;
-          end
+        end
+        if (straddle_turn && straddle_fault) begin
+          stopped_q <= 1'b1;
         end else if (hit) begin
           tail_done_q <= 1'b0;
         end else if (final_group) begin
@@ -488,7 +509,10 @@ module nfe_align
             stopped_q <= 1'b1;
           end
         end else begin
-          base_q <= base_q + GROUP;
+          base_q <= base_q + GROUP - lead;
+          if (straddle_turn) begin
+            tail_done_q <= 1'b1;
+          end
         end
       end
     end
@@ -513,6 +537,7 @@ module nfe_align
   assign inst.inst = out_inst_q;
   assign inst.ftq_idx = out_idx_q;
   assign inst.block_end = out_end_q;
+  assign inst.tail = out_tail_q;
 
   assign correction.valid = fix_valid_q && !redirect.valid;
   assign correction.ftq_idx = fix_q.ftq_idx;

@@ -7,6 +7,8 @@ interface nfe_inst_if;
   inst_t [DECODE_W-1:0] inst;
   ftq_idx_t ftq_idx;
   logic block_end;
+  // lane 0 holds a straddler that ends the block before ftq_idx
+  logic tail;
 
   modport align(
       output valid,
@@ -14,7 +16,8 @@ interface nfe_inst_if;
       output inst_v,
       output inst,
       output ftq_idx,
-      output block_end
+      output block_end,
+      output tail
   );
 
   modport decode(
@@ -23,6 +26,7 @@ interface nfe_inst_if;
       input inst_v,
       input inst,
       input ftq_idx,
-      input block_end
+      input block_end,
+      input tail
   );
 endinterface

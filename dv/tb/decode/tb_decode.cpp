@@ -91,6 +91,8 @@ struct Beat {
   unsigned idx;
   bool block_end;
   std::vector<Inst> insts;
+  bool tail = false;
+  unsigned tail_idx = 0;
 };
 
 struct Expected {
@@ -136,14 +138,16 @@ class Bench {
 
     bool pass = errors_ == 0;
     if (fused_split_ == 0) fail_plain("cover fused pair split across input beats");
+    if (tails_ == 0) fail_plain("cover straddler at the head of the next block's beat");
+    if (tail_fused_ == 0) fail_plain("cover straddling ADDI fused with its block's LUI");
     if (fused_ == 0) fail_plain("cover fused pair");
     if (redirects_ == 0) fail_plain("cover redirect with blocks in flight");
     pass = errors_ == 0;
     std::printf("%s tb_decode seed=%u cycles=%" PRIu64
                 " instructions=%" PRIu64 " uops=%" PRIu64 " fused=%" PRIu64 " illegal=%" PRIu64
-                " redirects=%u errors=%u\n",
-                pass ? "PASS" : "FAIL", seed_, cycle_, instructions_, uops_checked_, fused_, illegal_, redirects_,
-                errors_);
+                " tails=%" PRIu64 " redirects=%u errors=%u\n",
+                pass ? "PASS" : "FAIL", seed_, cycle_, instructions_, uops_checked_, fused_, illegal_, tails_,
+                redirects_, errors_);
     return pass ? 0 : 1;
   }
 
@@ -169,6 +173,8 @@ class Bench {
   uint64_t uops_checked_ = 0;
   uint64_t fused_ = 0;
   uint64_t fused_split_ = 0;
+  uint64_t tails_ = 0;
+  uint64_t tail_fused_ = 0;
   uint64_t illegal_ = 0;
   unsigned redirects_ = 0;
   uint64_t fault_redirects_ = 0;
@@ -194,6 +200,8 @@ class Bench {
     top_->in_inst_v_i = 0;
     top_->in_block_end_i = 0;
     top_->in_ftq_idx_i = 0;
+    top_->in_tail_i = 0;
+    top_->in_tail_idx_i = 0;
   }
 
   void reset(unsigned length) {
@@ -284,20 +292,53 @@ class Bench {
       expect_block(whole, idx);
     }
 
+    Beat head{idx, false, {}};
+    take_tail(head, idx);
     if (empty_block || whole.insts.empty()) {
-      beats_.push_back(Beat{idx, true, {}});
+      head.block_end = true;
+      beats_.push_back(head);
       return;
     }
     size_t at = 0;
     size_t first_beat = beats_.size();
     while (at < whole.insts.size()) {
-      unsigned take = 1 + rng_.below(max_beat_);
       Beat beat{idx, false, {}};
+      if (at == 0) beat = head;
+      unsigned take = 1 + rng_.below(max_beat_ - beat.insts.size());
       for (unsigned n = 0; n < take && at < whole.insts.size(); ++n) beat.insts.push_back(whole.insts[at++]);
       beat.block_end = at == whole.insts.size();
       beats_.push_back(beat);
     }
     count_split_pairs(first_beat);
+  }
+
+  // move the last instruction of the previous block, still waiting whole at the back of the beats,
+  // to lane 0 of this block's first beat, as align sends an instruction that straddles into it
+  void take_tail(Beat &head, unsigned idx) {
+    if (beats_.empty() || max_beat_ < 2 || !rng_.chance(30)) return;
+    Beat &back = beats_.back();
+    if (!back.block_end || back.tail || back.insts.empty() || back.insts.back().fault) return;
+    unsigned back_idx = (idx + kFtqDepth - 1) % kFtqDepth;
+    if (back.idx != back_idx) return;
+    Inst straddler = back.insts.back();
+    if (back.insts.size() >= 2) {
+      const Inst &before = back.insts[back.insts.size() - 2];
+      RefUop first, second, fused;
+      if (!before.fault && ref_decode(before.pc, before.bits, first) &&
+          ref_decode(straddler.pc, straddler.bits, second) && ref_fuse(first, second, fused))
+        ++tail_fused_;
+    }
+    back.insts.pop_back();
+    if (back.insts.empty()) {
+      beats_.pop_back();
+      if (!beats_.empty() && beats_.back().idx == back.idx) beats_.back().block_end = false;
+    } else {
+      back.block_end = false;
+    }
+    head.tail = true;
+    head.tail_idx = back_idx;
+    head.insts.push_back(straddler);
+    ++tails_;
   }
 
   // fused pairs whose ADDI starts the next beat of their block
@@ -397,6 +438,8 @@ class Bench {
     top_->in_valid_i = 1;
     top_->in_ftq_idx_i = beat.idx;
     top_->in_block_end_i = beat.block_end;
+    top_->in_tail_i = beat.tail;
+    top_->in_tail_idx_i = beat.tail_idx;
     top_->in_inst_v_i = 0;
     for (unsigned slot = 0; slot < kDecodeWidth; ++slot) {
       Inst in{};

@@ -10,6 +10,8 @@ module tb_decode_top
     input logic [DECODE_W-1:0] in_inst_v_i,
     input logic [FTQ_IDX_W-1:0] in_ftq_idx_i,
     input logic in_block_end_i,
+    input logic in_tail_i,
+    input logic [FTQ_IDX_W-1:0] in_tail_idx_i,
     input logic [DECODE_W-1:0][VA_W-1:0] in_pc_i,
     input logic [DECODE_W-1:0][31:0] in_bits_i,
     input logic [DECODE_W-1:0] in_rvc_i,
@@ -91,12 +93,13 @@ module tb_decode_top
   assign inst_if.inst_v = in_inst_v_i;
   assign inst_if.ftq_idx = in_ftq_idx_i;
   assign inst_if.block_end = in_block_end_i;
+  assign inst_if.tail = in_tail_i;
 
   for (genvar slot = 0; slot < DECODE_W; slot++) begin : g_in
     assign inst_if.inst[slot].pc = in_pc_i[slot];
     assign inst_if.inst[slot].bits = in_bits_i[slot];
     assign inst_if.inst[slot].rvc = in_rvc_i[slot];
-    assign inst_if.inst[slot].ftq_idx = in_ftq_idx_i;
+    assign inst_if.inst[slot].ftq_idx = (in_tail_i && (slot == 0)) ? in_tail_idx_i : in_ftq_idx_i;
     assign inst_if.inst[slot].offset = in_offset_i[slot];
     assign inst_if.inst[slot].last = in_last_i[slot];
     assign inst_if.inst[slot].pred_taken = in_pred_taken_i[slot];
