@@ -404,15 +404,16 @@ register.
 
 Every write of ``nfe_decode`` holds micro-ops of one block, as the micro-op
 queue and the build buffer of the micro-op cache expect. In a group with a
-straddler, the held LUI or AUIPC and the straddler belong to the older block.
+straddler, a LUI or AUIPC held back from the group before and the straddler
+belong to the older block.
 They fuse with each other but never with the next block's first instruction.
 The second stage writes them, after any micro-ops of the same block left
 from the cycle before, and puts the rest of the group in a carry register of up
 to seven micro-ops. The carry register is written in the next cycle, joined by
 the next group's micro-ops of the same block when they fit the eight lanes of a
-write. A block's micro-ops and their FTQ indices are therefore the same as
-when the straddler had a group of its own, and only their split over the
-writes changes. The second stage stops for one cycle only when the carry
+write. The build buffer therefore sees every micro-op of a block under that
+block's FTQ index, and only the split of a block over the writes depends on
+the straddlers. The second stage stops for one cycle only when the carry
 register holds another block than the straddler's while a group brings a
 straddler and the next block's micro-ops. This happens after a block that
 holds nothing but a straddler. While the carry register waits for the queue, an

@@ -144,6 +144,31 @@ Its 12 eligible lines were 3 control and 9 datapath lines, so the draw took
 all of them. Rows 69, 76 and 77 did not build and were removed (see Removed
 rows).
 
+The fifth draw added rows 78 to 93 after a 32-bit instruction completed from
+the next block moved into that block's first decode group. It was one call
+that excluded every file of the units except ``nfe_align.sv`` and
+``nfe_decode.sv``, with a pattern that lists the text of every statement that
+the change added or rewrote in those two files, each escaped in full. Lines
+that only moved or changed their spacing were left out. Of the 52 eligible
+lines, 24 were control and 28 datapath lines, and the draw took 8 of each. The
+script numbered the rows from 76, after the last row of the table, and they
+were renumbered from 78 before any run, because rows 76 and 77 had been
+removed (see Removed rows). The lines of rows 1, 2, 15, 19, 26, 27 and 29 were
+followed through the same change.
+
+Fourteen of the 16 rows were killed at once (``MUTANT_JOBS=1``,
+``MUTANT_THREADS=2``, beside the unit and top-level tests at a load average
+near 30). Row 83 keeps the carry register of ``nfe_decode`` through a flush.
+It survived ``tb-decode`` as drawn, whose redirects almost never met a
+straddler, and was killed once the bench gained a test that redirects within
+two cycles of a beat with a straddler. Row 85 sets ``stage_tail_q`` to 1 at
+reset and survives. The flag is loaded with the first group after reset and
+reaches the outputs only through valid lanes, so the fault looks equivalent.
+A miter of two copies of ``nfe_decode`` passed its base case, but its
+induction did not finish in 12 minutes, so the miter is not kept, the row is
+recorded as ``survived`` and it is listed among the known issues of the
+README.
+
 Table
 -----
 
@@ -290,7 +315,7 @@ these lines into its output. The script fails when a row was not run,
 when a proof failed, or when a survivor is neither waived nor recorded as
 ``survived``. A row recorded as ``survived`` would be an open finding listed
 among the known issues of the README, and the script names it as a known
-survivor. No row has that status at present. A row recorded as killed that survives
+survivor. Row 85 has that status at present. A row recorded as killed that survives
 fails the target.
 
 ================== =================== ==========================================
@@ -345,7 +370,7 @@ builds start first.
 Results
 -------
 
-The table holds 69 rows, 34 of control and 35 of datapath lines.
+The table holds 85 rows, 42 of control and 43 of datapath lines.
 
 ======= ======= ====== ======== ========== ========
 unit    control data   killed   equivalent waived
@@ -353,12 +378,15 @@ unit    control data   killed   equivalent waived
 bpu     11      8      16       2          1
 common  0       3      3        0          0
 ctrl    4       2      5        0          1
-decode  4       9      13       0          0
+decode  12      17     28       0          0
 fetch   5       3      8        0          0
 ftq     1       0      1        0          0
 uoc     9       10     18       1          0
-total   34      35     64       3          2
+total   42      43     79       3          2
 ======= ======= ====== ======== ========== ========
+
+The one row of the table that is neither killed, equivalent nor waived is
+row 85 of ``decode``, recorded as ``survived``.
 
 Rows 66 to 75 are killed by ``tb-uoc TB_UOC_SETS=16 TB_UOC_SEEDS=1``, except
 row 72, which hides tag and metadata parity errors. The bench makes few flips,

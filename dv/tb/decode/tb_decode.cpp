@@ -133,6 +133,7 @@ class Bench {
     test_fusion(30000);
     test_fault(5000);
     test_redirect(20000);
+    test_tail_redirect(3000);
     drain("end");
     top_->final();
 
@@ -140,13 +141,14 @@ class Bench {
     if (fused_split_ == 0) fail_plain("cover fused pair split across input beats");
     if (tails_ == 0) fail_plain("cover straddler at the head of the next block's beat");
     if (tail_fused_ == 0) fail_plain("cover straddling ADDI fused with its block's LUI");
+    if (tail_redirects_ == 0) fail_plain("cover redirect within two cycles of a beat with a straddler");
     if (fused_ == 0) fail_plain("cover fused pair");
     if (redirects_ == 0) fail_plain("cover redirect with blocks in flight");
     pass = errors_ == 0;
     std::printf("%s tb_decode seed=%u cycles=%" PRIu64
                 " instructions=%" PRIu64 " uops=%" PRIu64 " fused=%" PRIu64 " illegal=%" PRIu64
-                " tails=%" PRIu64 " redirects=%u errors=%u\n",
-                pass ? "PASS" : "FAIL", seed_, cycle_, instructions_, uops_checked_, fused_, illegal_, tails_,
+                " tails=%" PRIu64 " tail_redirects=%" PRIu64 " redirects=%u errors=%u\n",
+                pass ? "PASS" : "FAIL", seed_, cycle_, instructions_, uops_checked_, fused_, illegal_, tails_, tail_redirects_,
                 redirects_, errors_);
     return pass ? 0 : 1;
   }
@@ -175,6 +177,8 @@ class Bench {
   uint64_t fused_split_ = 0;
   uint64_t tails_ = 0;
   uint64_t tail_fused_ = 0;
+  uint64_t last_tail_cycle_ = 0;
+  uint64_t tail_redirects_ = 0;
   uint64_t illegal_ = 0;
   unsigned redirects_ = 0;
   uint64_t fault_redirects_ = 0;
@@ -468,7 +472,10 @@ class Bench {
     top_->redirect_valid_i = redirect;
     top_->eval();
     if (!redirect && top_->out_valid_o && top_->out_ready_i) check_output();
-    if (offer && top_->in_ready_o) beats_.pop_front();
+    if (offer && top_->in_ready_o) {
+      if (beats_.front().tail) last_tail_cycle_ = cycle_;
+      beats_.pop_front();
+    }
     tick();
     if (redirect) {
       beats_.clear();
@@ -661,6 +668,42 @@ class Bench {
       if (rng_.chance(10)) add_block({}, true);
     }
     if (!pending.empty()) add_block(pending);
+    drain(test_.c_str());
+  }
+
+  // a redirect up to two cycles after a beat with a straddler, while the rest of its group may
+  // still wait in the decoder
+  void test_tail_redirect(unsigned count) {
+    test_ = "tail_redirect";
+    for (unsigned n = 0; n < count && errors_ < 50; ++n) {
+      phase_knobs();
+      if (max_beat_ < 2) max_beat_ = kDecodeWidth;
+      unsigned blocks = 2 + rng_.below(3);
+      for (unsigned b = 0; b < blocks; ++b) {
+        std::vector<Source> sources;
+        unsigned parcels = 0;
+        unsigned size = 1 + rng_.below(10);
+        for (unsigned k = 0; k < size && parcels < 15; ++k) {
+          unsigned rd = 1 + rng_.below(31);
+          Source s{enc_i(0x13, 0, rd, rng_.below(32)), false, false, 0, 0};
+          if (rng_.chance(15)) s = Source{enc_u(0x37, rd), false, false, 0, 0};
+          if (rng_.chance(40)) s = Source{0x0001u | (rd << 7) | (uint32_t(1 + rng_.below(31)) << 2), true, false, 0, 0};
+          parcels += s.rvc ? 1 : 2;
+          sources.push_back(s);
+        }
+        add_block(sources);
+      }
+      uint64_t start = cycle_;
+      uint64_t seen = tails_ != 0 ? last_tail_cycle_ : ~0ull;
+      while (!beats_.empty() && last_tail_cycle_ == seen && cycle_ - start < 100) step();
+      bool tail_taken = last_tail_cycle_ != seen && tails_ != 0;
+      unsigned wait = rng_.below(3);
+      for (unsigned k = 0; k < wait; ++k) step();
+      bool busy = !expected_.empty();
+      step(true);
+      if (busy) ++redirects_;
+      if (busy && tail_taken) ++tail_redirects_;
+    }
     drain(test_.c_str());
   }
 
