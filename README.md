@@ -216,9 +216,9 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | micro-op cache hit rate 93.41% and 92.16% on the half-capacity kernels with random entry offsets (target 95%) | sets that the loop overfills, and a footprint of 4-instruction blocks that needs more lines than the cache has while a line holds micro-ops of one window only; listed as failing runs |
 | micro-op cache hit rate 7.40% on `uoc_half_straight_head4` and 0.00% on `uoc_half_rvc_fused` (target 95%) | not analysed. Packed six micro-ops to a line, the two loops need 289 and 266 lines with at most six in a set, so both would fit. Every block of both loops falls through to the next, and a fall-through block after a decoded block is decoded too, so one miss can take the rest of an iteration to the decoder. Listed as failing runs |
 | sustained delivery of 3.27 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.55 on 128 blocks of 8 with gaps, two loops that do not fit the micro-op cache (targets 3.7 and 5.4) | the loops need 577 lines and 257 lines in 32 sets, of which at most 67% and 75% can stay resident, and the micro-op cache streamed 44% and 50% of their blocks. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
-| redirect latency on a micro-op cache hit over 5 cycles in seven runs with `--expect-hit-latency 5`: `--random 20000 --seed 5` (worst 7), `--random 20000 --seed 6 --ready 60 --resolve 2:12` (9), `--random 5000 --seed 7 --interrupts 20 --debug-halts 5` (7), `--random 5000 --seed 8 --reset-at 1500,4000` (7), `--random 5000 --seed 9 --axi-errors 4` (7), `--random 5000 --seed 32 --fill-at-redirect` (6) and `--random 20000 --seed 41 --ready 70 --resolve 8:40` (7) | of the 20 slow hit redirects, 15 reached the decision two to four cycles late, with s0 on time, after an AXI fill to another I-cache set ended in the cycle after the redirect. The other 5, all exception or context redirects, wrote s0 one cycle late, each after a BTB or indirect-table write to the bank of the target in the cycle in which s0 would have written it. No redirect was excluded for a walk. Every redirect of the delivery and calltree runs takes 5. Since straddling instructions joined the next block's first decode group, `--random 5000 --seed 33 --resolve 1:3 --interrupts 20 --fill-at-redirect` fails too (worst 6). Its two slow hit redirects are mispredicts whose s0 write came one cycle late, after a BTB or indirect-table write to the bank of the target two cycles after the redirect, and the release before passes it. Listed as failing runs |
+| redirect latency on a micro-op cache hit over 5 cycles in eight runs with `--expect-hit-latency 5`: `--random 20000 --seed 5` (worst 7), `--random 20000 --seed 6 --ready 60 --resolve 2:12` (9), `--random 5000 --seed 7 --interrupts 20 --debug-halts 5` (7), `--random 5000 --seed 8 --reset-at 1500,4000` (7), `--random 5000 --seed 9 --axi-errors 4` (7), `--random 5000 --seed 32 --fill-at-redirect` (6) and `--random 20000 --seed 41 --ready 70 --resolve 8:40` (7) | of the 20 slow hit redirects, 15 reached the decision two to four cycles late, with s0 on time, after an AXI fill to another I-cache set ended in the cycle after the redirect. The other 5, all exception or context redirects, wrote s0 one cycle late, each after a BTB or indirect-table write to the bank of the target in the cycle in which s0 would have written it. No redirect was excluded for a walk. Every redirect of the delivery and calltree runs takes 5. Since straddling instructions joined the next block's first decode group, `--random 5000 --seed 33 --resolve 1:3 --interrupts 20 --fill-at-redirect` fails too (worst 6). Its two slow hit redirects are mispredicts whose s0 write came one cycle late, after a BTB or indirect-table write to the bank of the target two cycles after the redirect, and the release before passes it. Listed as failing runs |
 | the whole design misses 400 MHz at the slow corner by 4,688.1 ps before placement, with 2,110,691 cells (`make synth`) | the timing of the merged design has not been worked on. The 20 worst endpoints all lie on paths from a register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into that stage, and most cells are flop arrays behind wide multiplexers (micro-op cache tags, FTQ, micro-op queue, I-cache tags). The path from `satp_i` through the ITLB into the I-cache, the worst before the merge, is not among them. `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. The last run took 52 minutes (45 in Yosys) with the CI run beside it |
-| `--elf obj/cases/uoc_straddle_line_evict.elf --seed 37 --parity-flips 40 --fill-at-redirect` fails at cycle 4731: the harness sees AXI line 0x80005040, whose last beat was timed to the redirect of cycle 4519, read again before eight other reads of its I-cache set | not analysed. The run has failed so since straddling instructions joined the next block's first decode group, which changed its timing, and it fails the same way without parity flips. The release before fails the same check with `--seed 41` (line 0x80008040, redirect of cycle 4584), so the cause lies outside the decoder. Every line this program evicts maps to one I-cache set, so reads to that set already in flight at the redirect may replace the line, which the check does not count. Listed as a failing run |
+| `--elf obj/cases/uoc_straddle_line_evict.elf --seed 37 --parity-flips 40 --fill-at-redirect` fails at cycle 4731, where the harness sees AXI line 0x80005040, whose last beat was timed to the redirect of cycle 4519, read again before eight other reads of its I-cache set | not analysed. The run has failed so since straddling instructions joined the next block's first decode group, which changed its timing, and it fails the same way without parity flips. The release before fails the same check with `--seed 41` (line 0x80008040, redirect of cycle 4584), so the cause lies outside the decoder. Every line this program evicts maps to one I-cache set, so reads to that set already in flight at the redirect may replace the line, which the check does not count. Listed as a failing run |
 | mutant row 85 (reset value 1 of `stage_tail_q` in `nfe_decode`) survives | the flag is loaded with the first group after reset and reaches the outputs only through valid lanes, so the fault looks equivalent, but a miter of two copies of `nfe_decode` did not finish its induction in 12 minutes. Recorded as `survived`, see Drawing in "Mutation testing" |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
