@@ -161,6 +161,31 @@ used a pattern that also kept unchanged lines of the build buffer
 run, and the draw was made again with the pattern above and its rows numbered
 from 78.
 
+The sixth draw added rows 108 to 123 after a 32-bit instruction completed from
+the next block moved into that block's first decode group. It was one call
+that excluded every file of the units except ``nfe_align.sv`` and
+``nfe_decode.sv``, with a pattern that lists the text of every statement that
+the change added or rewrote in those two files, each escaped in full. Lines
+that only moved or changed their spacing were left out. Of the 52 eligible
+lines, 24 were control and 28 datapath lines, and the draw took 8 of each. The
+script numbered the rows from 76, after the last row of the table on its
+branch, and they were renumbered from 108 before any run, after the rows of
+the fifth draw. The lines of rows 1, 2, 15, 19, 26, 27 and 29 were
+followed through the same change.
+
+Fourteen of the 16 rows were killed at once (``MUTANT_JOBS=1``,
+``MUTANT_THREADS=2``, beside the unit and top-level tests at a load average
+near 30). Row 113 keeps the carry register of ``nfe_decode`` through a flush.
+It survived ``tb-decode`` as drawn, whose redirects almost never met a
+straddler, and was killed once the bench gained a test that redirects within
+two cycles of a beat with a straddler. Row 115 sets ``stage_tail_q`` to 1 at
+reset and survives. The flag is loaded with the first group after reset and
+reaches the outputs only through valid lanes, so the fault looks equivalent.
+A miter of two copies of ``nfe_decode`` passed its base case, but its
+induction did not finish in 12 minutes, so the miter is not kept, the row is
+recorded as ``survived`` and it is listed among the known issues of the
+README.
+
 Table
 -----
 
@@ -307,7 +332,7 @@ these lines into its output. The script fails when a row was not run,
 when a proof failed, or when a survivor is neither waived nor recorded as
 ``survived``. A row recorded as ``survived`` is an open finding listed among
 the known issues of the README, and the script names it as a known survivor.
-Rows 84 and 93 have that status at present. A row recorded as killed that
+Rows 84, 93 and 115 have that status at present. A row recorded as killed that
 survives fails the target.
 
 ================== =================== ==========================================
@@ -362,7 +387,7 @@ builds start first.
 Results
 -------
 
-The table holds 99 rows, 50 of control and 49 of datapath lines.
+The table holds 115 rows, 58 of control and 57 of datapath lines.
 
 ======= ======= ====== ======== ========== ======== ========
 unit    control data   killed   equivalent waived   survived
@@ -370,11 +395,11 @@ unit    control data   killed   equivalent waived   survived
 bpu     11      8      16       2          1        0
 common  0       3      3        0          0        0
 ctrl    4       2      5        0          1        0
-decode  4       9      13       0          0        0
+decode  12      17     28       0          0        1
 fetch   5       3      8        0          0        0
 ftq     1       0      1        0          0        0
 uoc     25      24     44       3          0        2
-total   50      49     90       5          2        2
+total   58      57     105      5          2        3
 ======= ======= ====== ======== ========== ======== ========
 
 The first full run of the table took 44 minutes 28 seconds with
