@@ -8,6 +8,8 @@ namespace {
 constexpr uint64_t kHoldCycles = 40;
 constexpr uint64_t kIcacheSets = 64;
 constexpr size_t kIcacheWays = 8;
+constexpr uint64_t kPrivSlack = 2;
+constexpr unsigned kProtPrivileged = 1;
 
 }  // namespace
 
@@ -18,6 +20,8 @@ void AxiSlave::reset() {
   presented_ = -1;
   ar_pending_ = false;
   arready_ = false;
+  priv_ = priv_before_ = 3;
+  priv_changed_ = 0;
 }
 
 void AxiSlave::set_error_budget(unsigned lines, const std::set<uint64_t> &executed_lines) {
@@ -114,13 +118,33 @@ std::string AxiSlave::observe(const Ports &ports, uint64_t cycle) {
 
   if (!ports.rready) return "AXI rready low out of reset";
 
-  if (ar_pending_ && (!ports.arvalid || ports.araddr != ar_address_ || ports.arid != ar_id_)) {
-    std::snprintf(text, sizeof text, "AXI arvalid dropped or changed before arready (was 0x%llx id %u)",
-                  (unsigned long long)ar_address_, ar_id_);
+  // privilege in force, and the one before it for reads of blocks flushed by the redirect that changed it
+  if (ports.priv != priv_) {
+    priv_before_ = priv_;
+    priv_ = ports.priv;
+    priv_changed_ = cycle;
+  }
+
+  if (ar_pending_ && (!ports.arvalid || ports.araddr != ar_address_ || ports.arid != ar_id_ ||
+                      ports.arprot != ar_prot_)) {
+    std::snprintf(text, sizeof text, "AXI arvalid dropped or changed before arready (was 0x%llx id %u prot %u)",
+                  (unsigned long long)ar_address_, ar_id_, ar_prot_);
     return text;
   }
+  bool first_cycle = !ar_pending_;
   ar_pending_ = false;
   if (!ports.arvalid) return "";
+
+  if (first_cycle) {
+    bool privileged = ports.arprot & kProtPrivileged;
+    bool expected = priv_ != 0;
+    bool before = priv_before_ != 0;
+    if (privileged != expected && !(privileged == before && cycle <= priv_changed_ + kPrivSlack)) {
+      std::snprintf(text, sizeof text, "AXI read 0x%llx arprot %u, bit 0 must be %d with priv_i %u",
+                    (unsigned long long)ports.araddr, ports.arprot, expected, priv_);
+      return text;
+    }
+  }
 
   if (ports.araddr % kLineBytes || ports.arlen != 3 || ports.arsize != 4 || ports.arburst != 1 ||
       ports.arcache != 15 || (ports.arprot & 6) != 6 || ports.arid > 7) {
@@ -134,6 +158,7 @@ std::string AxiSlave::observe(const Ports &ports, uint64_t cycle) {
     ar_pending_ = true;
     ar_address_ = ports.araddr;
     ar_id_ = ports.arid;
+    ar_prot_ = ports.arprot;
     return "";
   }
 
@@ -210,6 +235,13 @@ std::string L2Tlb::observe(const Ports &ports, uint64_t cycle) {
     return "";
   }
 
+  // the walk uses the root of satp_i in this cycle, so the request must carry that satp's ASID
+  unsigned asid = unsigned(ports.satp >> 44) & 0xffff;
+  if (ports.tlb_req_asid != asid) {
+    std::snprintf(text, sizeof text, "L2 TLB request 0x%llx accepted with ASID 0x%x, satp_i holds ASID 0x%x",
+                  (unsigned long long)ports.tlb_req_vpn, ports.tlb_req_asid, asid);
+    return text;
+  }
   result_ = sv39_walk(memory_, ports.satp, ports.tlb_req_vpn);
   busy_ = true;
   done_cycle_ = cycle + 1 + rng_() % 10;

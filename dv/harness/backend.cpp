@@ -28,6 +28,8 @@ Backend::Backend(const Options &options, const std::vector<LogEntry> &log, const
   while (spin_start_ > 1 && log[spin_start_ - 1].pc == log.back().pc) spin_start_--;
   std::sort(interrupt_points_.begin(), interrupt_points_.end());
   std::sort(halt_points_.begin(), halt_points_.end());
+  pairs_left_ = options.redirect_pairs;
+  late_armed_ = options.late_mispredict > 0;
   reset();
 }
 
@@ -44,6 +46,8 @@ void Backend::reset() {
   latency_open_ = false;
   fuse_check_ = false;
   block_open_ = false;
+  fault_open_ = false;
+  pair_next_ = false;
 
   for (auto &reg : xregs_) reg = 0;
   for (const LogEntry &entry : boot_)
@@ -188,6 +192,22 @@ void Backend::drive(Ports &ports, uint64_t cycle) {
     return;
   }
 
+  // an interrupt in the cycle after a mispredict, before the front end can write a block
+  if (pair_next_) {
+    pair_next_ = false;
+    if (!inflight_.empty()) {
+      Delivered named = inflight_.front();
+      next_log_ = named.log_index;
+      inflight_.clear();
+      mispredict_.valid = false;
+      send(ports, cycle, RD_INTERRUPT, named, named.uop.pc);
+      stats_.interrupts++;
+      stats_.redirect_pairs++;
+      drive_csrs(ports);
+      return;
+    }
+  }
+
   bool want_interrupt = next_interrupt_ < interrupt_points_.size() && committed_log_ >= interrupt_points_[next_interrupt_];
   bool want_halt = next_halt_ < halt_points_.size() && committed_log_ >= halt_points_[next_halt_];
   if ((want_interrupt || want_halt) && !inflight_.empty()) {
@@ -211,12 +231,16 @@ void Backend::drive(Ports &ports, uint64_t cycle) {
     return;
   }
 
+  // a mispredict that an interrupt follows leaves its named micro-op uncommitted
+  bool pairing = pairs_left_ && !late_armed_ && mispredict_.valid && cycle >= mispredict_.cycle && rng_() % 2 == 0;
+
   // retire in order, slots not packed
   unsigned slot = 0;
   while (slot < kSlots && !inflight_.empty()) {
     Delivered &head = inflight_.front();
     if (head.commit_cycle > cycle || !head.resolved) break;
-    if (head.named && mispredict_.valid && mispredict_.cycle > cycle) break;
+    if (head.named && mispredict_.valid && mispredict_.cycle > cycle && !late_armed_) break;
+    if (head.named && pairing) break;
 
     if (head.action == ACT_EXCEPTION) {
       Delivered named = head;
@@ -254,6 +278,14 @@ void Backend::drive(Ports &ports, uint64_t cycle) {
       send(ports, cycle, RD_CONTEXT, done, target);
       break;
     }
+    if (done.named && late_armed_) {
+      // protocol error on purpose: the named entry is released before its mispredict arrives
+      late_armed_ = false;
+      late_pending_ = true;
+      late_commit_cycle_ = cycle;
+      late_idx_ = done.ftq_idx;
+      mispredict_.cycle = cycle + options_.late_mispredict;
+    }
     if (done.named) break;
   }
 
@@ -263,6 +295,15 @@ void Backend::drive(Ports &ports, uint64_t cycle) {
     mispredict_.valid = false;
     stats_.mispredicts++;
     stats_.mispredict_cycles.push_back(cycle);
+    if (late_pending_) {
+      late_pending_ = false;
+      late_sent_ = true;
+      late_cycle_ = cycle;
+    }
+    if (pairing) {
+      pairs_left_--;
+      pair_next_ = true;
+    }
   }
   drive_csrs(ports);
 }
@@ -286,6 +327,22 @@ void Backend::observe(const Ports &ports, uint64_t cycle) {
   bubble_prev_ = bubble;
   bubble_ready_prev_ = ports.uop_ready;
   bubble_any_prev_ = any;
+
+  // a fault micro-op ends the stream until the next redirect
+  if (fault_open_ && any) {
+    fail(cycle, "micro-op at " + hex(ports.uop[0].pc) + " (ftq " + std::to_string(ports.uop_ftq_idx[0]) +
+                    " offset " + std::to_string(ports.uop_offset[0]) + ") presented after the fault micro-op at " +
+                    hex(fault_pc_) + " (ftq " + std::to_string(fault_idx_) + "), before any redirect");
+    return;
+  }
+  if (ports.uop_ready && !redirect_now_)
+    for (unsigned i = 0; i + 1 < kSlots; i++)
+      if (ports.uop_valid[i] && ports.uop[i].fault && ports.uop_valid[i + 1]) {
+        fail(cycle, "micro-op at " + hex(ports.uop[i + 1].pc) + " presented in slot " + std::to_string(i + 1) +
+                        " behind the fault micro-op at " + hex(ports.uop[i].pc));
+        return;
+      }
+  if (redirect_now_) fault_open_ = false;
 
   // a redirect drops what is presented with it
   if (redirect_now_) {
@@ -315,6 +372,14 @@ void Backend::observe(const Ports &ports, uint64_t cycle) {
       return;
     }
   if (!ports.uop_ready) return;
+
+  for (unsigned i = 0; i < kSlots; i++)
+    if (ports.uop_valid[i] && ports.uop[i].fault) {
+      fault_open_ = true;
+      fault_pc_ = ports.uop[i].pc;
+      fault_idx_ = ports.uop_ftq_idx[i];
+      uoc_fault_delivered(fault_idx_);
+    }
 
   for (unsigned i = 0; i < kSlots && !failed(); i++) {
     if (!ports.uop_valid[i] || dropping_) continue;
@@ -434,8 +499,6 @@ void Backend::check_uop(const Ports &ports, unsigned slot, uint64_t cycle) {
   bool fusable = false;
   if (fetch_fault) {
     expected = ref_fetch_fault(entry.pc, entry.cause, entry.tval);
-    seen.rvc = expected.rvc;
-    seen.br = expected.br;
   } else {
     if (!entry.bits_known) {
       fail(cycle, "log entry at " + hex(entry.pc) + " has no instruction bits");

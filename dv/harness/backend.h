@@ -14,6 +14,7 @@ struct Stats {
   uint64_t bubble_cycles = 0;
   uint64_t interrupts = 0, debug_halts = 0, exceptions = 0;
   uint64_t fault_uops = 0;
+  uint64_t redirect_pairs = 0;
   uint64_t fused = 0;
   std::vector<uint8_t> uops_at;
   std::vector<uint64_t> mispredict_cycles, ready_low_cycles, reset_cycles;
@@ -31,6 +32,13 @@ class Backend {
   bool done() const { return committed_log_ == log_.size(); }
   uint64_t last_commit_cycle() const { return last_commit_cycle_; }
   void drive_csrs(Ports &ports) const;
+  // the mispredict sent after the commit of its named micro-op, for --late-mispredict
+  bool late_sent(uint64_t &cycle, uint64_t &commit_cycle, unsigned &ftq_idx) const {
+    cycle = late_cycle_;
+    commit_cycle = late_commit_cycle_;
+    ftq_idx = late_idx_;
+    return late_sent_;
+  }
 
  private:
   enum Action { ACT_NONE, ACT_EXCEPTION, ACT_FENCE_I, ACT_SFENCE, ACT_CONTEXT };
@@ -100,6 +108,16 @@ class Backend {
   unsigned block_idx_ = 0;
   uint64_t block_start_ = 0;
   uint64_t last_commit_cycle_ = 0;
+  bool pair_next_ = false;
+  unsigned pairs_left_ = 0;
+  bool late_armed_ = false;
+  bool late_pending_ = false;
+  bool late_sent_ = false;
+  uint64_t late_cycle_ = 0, late_commit_cycle_ = 0;
+  unsigned late_idx_ = 0;
+  bool fault_open_ = false;
+  uint64_t fault_pc_ = 0;
+  unsigned fault_idx_ = 0;
 
   uint64_t xregs_[32] = {};
   uint64_t satp_ = 0;

@@ -1,5 +1,7 @@
 #include <verilated.h>
 
+#include <string>
+
 #include "Vnfe_top.h"
 #include "harness.h"
 
@@ -212,3 +214,31 @@ extern "C" unsigned nfe_uoc_parity_flips_due() {
   uint64_t due = *parity_flip_progress * uoc_flip_count * 10 / (parity_flip_total * 9) + 1;
   return unsigned(std::min<uint64_t>(due, uoc_flip_count));
 }
+
+// assertion failures, recorded so that a run may expect one
+namespace {
+bool expect_assertions = false;
+unsigned assertion_failures = 0;
+std::string first_assertion;
+}  // namespace
+
+void dut_expect_assertions(bool on) { expect_assertions = on; }
+
+unsigned dut_assertion_failures(std::string &first) {
+  first = first_assertion;
+  return assertion_failures;
+}
+
+#ifdef VL_USER_STOP
+bool dut_assertions_recorded() { return true; }
+
+// every failing assertion of the model ends here with its source line, once the error limit is reached
+void vl_stop(const char *filename, int linenum, const char *hier) {
+  if (!assertion_failures) first_assertion = std::string(filename) + ":" + std::to_string(linenum);
+  assertion_failures++;
+  if (expect_assertions) return;
+  vl_fatal(filename, linenum, hier, "Verilog $stop");
+}
+#else
+bool dut_assertions_recorded() { return false; }
+#endif

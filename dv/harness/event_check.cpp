@@ -45,6 +45,7 @@ struct Sample {
   bool reset = false;
   bool s0_wr = false;
   unsigned s0_idx = 0;
+  uint64_t s0_start = 0;
   bool s1_override = false;
   bool redirect_valid = false;
   unsigned redirect_cause = 0;
@@ -163,6 +164,11 @@ struct State {
   std::map<unsigned, bool> path_of;
   std::map<unsigned, bool> counted_pop;
   uint64_t correct_blocks = 0, correct_hits = 0;
+
+  // blocks behind a fault micro-op whose start last streamed from the micro-op cache
+  std::map<unsigned, uint64_t> start_of;
+  std::map<uint64_t, bool> start_hit;
+  uint64_t faults = 0, held_hits = 0;
   LatencyStats latency_hit, latency_decoded, latency_walk;
 };
 
@@ -311,7 +317,7 @@ void classify_hit(SlowHit &hit, const std::vector<Trace> &window, uint64_t prese
 }  // namespace
 
 extern "C" void nfe_event_dpi_sample(unsigned int ftq_depth, svBit reset, svBit s0_wr, unsigned int s0_idx,
-                                     svBit s1_override, svBit redirect_valid, unsigned int redirect_cause,
+                                     unsigned long long s0_start, svBit s1_override, svBit redirect_valid, unsigned int redirect_cause,
                                      unsigned int redirect_idx, svBit tr_take, unsigned int tr_idx,
                                      svBit uoc_present, svBit dec_pop, unsigned int dec_idx, svBit dec_hit,
                                      svBit uoc_wr_valid, svBit uoc_wr_ready, unsigned int uoc_wr_count,
@@ -322,6 +328,7 @@ extern "C" void nfe_event_dpi_sample(unsigned int ftq_depth, svBit reset, svBit 
   s.reset = reset;
   s.s0_wr = s0_wr;
   s.s0_idx = s0_idx;
+  s.s0_start = s0_start;
   s.s1_override = s1_override;
   s.redirect_valid = redirect_valid;
   s.redirect_cause = redirect_cause;
@@ -341,8 +348,25 @@ extern "C" void nfe_event_dpi_sample(unsigned int ftq_depth, svBit reset, svBit 
   if (!reset && dec_pop) {
     state.path_of[dec_idx] = dec_hit;
     state.counted_pop[dec_idx] = false;
+    auto start = state.start_of.find(dec_idx);
+    if (start != state.start_of.end()) state.start_hit[start->second] = dec_hit;
   }
+  if (!reset && s0_wr && !s1_override) state.start_of[s0_idx] = s0_start;
 }
+
+// the block after a delivered fault micro-op, when it is already in the FTQ and its start was streamed last time
+void uoc_fault_delivered(unsigned ftq_idx) {
+  state.faults++;
+  if (!state.depth) return;
+  unsigned next = ring(ftq_idx + 1);
+  bool written = (next + state.depth - state.head) % state.depth < state.count;
+  auto start = state.start_of.find(next);
+  if (!written || start == state.start_of.end()) return;
+  auto hit = state.start_hit.find(start->second);
+  if (hit != state.start_hit.end() && hit->second) state.held_hits++;
+}
+
+uint64_t uoc_held_hits() { return state.held_hits; }
 
 void events_reset(uint64_t cycle) {
   state.have_previous = false;
@@ -367,6 +391,8 @@ void events_reset(uint64_t cycle) {
   state.trace.clear();
   state.line_by_id.clear();
   state.walk_busy = false;
+  state.start_of.clear();
+  state.start_hit.clear();
   state.reset_cycles.push_back(cycle);
   state.expect_first_read = true;
 }
@@ -697,6 +723,9 @@ void uoc_report(FILE *out) {
                  100.0 * ratio(state.hits, state.pops), (unsigned long long)state.hits, (unsigned long long)state.pops);
     std::fprintf(out, "  streamed micro-ops     %llu in %llu queue writes\n", (unsigned long long)state.streamed_uops,
                  (unsigned long long)state.uoc_wr_cycles);
+    std::fprintf(out, "  fault micro-ops        %llu, %llu with the next block in the FTQ and last streamed from the "
+                      "micro-op cache\n",
+                 (unsigned long long)state.faults, (unsigned long long)state.held_hits);
   }
   auto line = [&](const char *name, const LatencyStats &l, unsigned target) {
     if (!l.count) {

@@ -124,6 +124,10 @@ struct Options {
   unsigned expect_block_start_traps = 0;
   unsigned uoc_parity_flips = 0;
   double upc_target = 0;
+  unsigned redirect_pairs = 0;
+  unsigned late_mispredict = 0;
+  uint64_t expect_tage_decrements = 0;
+  uint64_t expect_held_hits = 0;
   bool quiet = false;
   std::string work_dir;
 };
@@ -223,6 +227,9 @@ class AxiSlave {
   bool ar_pending_ = false;
   uint64_t ar_address_ = 0;
   unsigned ar_id_ = 0;
+  unsigned ar_prot_ = 0;
+  unsigned priv_ = 3, priv_before_ = 3;
+  uint64_t priv_changed_ = 0;
   bool arready_ = false;
   unsigned error_budget_ = 0;
   std::set<uint64_t> executed_lines_;
@@ -271,6 +278,8 @@ bool uoc_hit_latency(uint64_t &worst, uint64_t &count);
 void uoc_latency_sample(uint64_t latency, unsigned ftq_idx, uint64_t block_start);
 void uoc_latency_report(FILE *out, const std::string &program, uint32_t seed);
 void uoc_delivered(unsigned ftq_idx);
+void uoc_fault_delivered(unsigned ftq_idx);
+uint64_t uoc_held_hits();
 
 // hooks for further checkers, weak so that a build may leave them out
 void harness_hook_reset();

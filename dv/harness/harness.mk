@@ -18,11 +18,12 @@ HARNESS_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # output groups, set to 0 by the mutant runner so that its compiler cache sees one file a compile
 HARNESS_GROUPS ?=
 
-# an -O in -CFLAGS would come last and override the levels above
+# an -O in -CFLAGS would come last and override the levels above. VL_USER_STOP lets the harness
+# record which checker failed, for the runs that expect a protocol error
 HARNESS_VFLAGS = --cc --exe --build $(call verilator_jobs,$(HARNESS_JOBS)) \
   $(if $(HARNESS_GROUPS),--output-groups $(HARNESS_GROUPS)) \
   --assert --x-assign unique --x-initial unique --top-module nfe_top -Wno-fatal \
-  -CFLAGS "-std=c++17 -I$(abspath $(HARNESS_DIR))" -MAKEFLAGS "$(HARNESS_OPT)"
+  -CFLAGS "-std=c++17 -DVL_USER_STOP -I$(abspath $(HARNESS_DIR))" -MAKEFLAGS "$(HARNESS_OPT)"
 
 $(OBJ)/nfe_harness: $(HARNESS_CPP) $(HARNESS_HDR) $(HARNESS_SV) $(HARNESS_RTL_DEPS) $(HARNESS_DIR)/harness.mk
 	@mkdir -p $(OBJ)/harness_build

@@ -26,11 +26,15 @@ void pred_model_stats(FILE *out) __attribute__((weak));
 PredictionBubbles pred_model_bubbles() __attribute__((weak));
 void pred_model_mispredicts(FILE *out, uint64_t committed) __attribute__((weak));
 BlockStartTraps pred_model_block_start_traps() __attribute__((weak));
+uint64_t pred_model_decrements() __attribute__((weak));
+uint64_t pred_model_repeated_repairs() __attribute__((weak));
 
 namespace {
 
 constexpr uint64_t kWatchdogCycles = 20000;
 constexpr unsigned kInitialReset = 5;
+// cycles from a late mispredict at the ports to the checker that samples it once applied
+constexpr uint64_t kLateWindow = 3;
 
 void usage() {
   std::fprintf(stderr,
@@ -39,7 +43,8 @@ void usage() {
                "                   [--reset-at C1,C2,...] [--parity-flips N] [--upc-target X] [--quiet]\n"
                "                   [--fill-at-redirect] [--uoc-parity-flips N] [--expect-delivery UOPS]\n"
                "                   [--expect-hit-rate PERCENT] [--expect-hit-latency CYCLES]\n"
-               "                   [--expect-block-start-traps N]\n");
+               "                   [--expect-block-start-traps N] [--redirect-pairs N] [--late-mispredict CYCLES]\n"
+               "                   [--expect-tage-decrements N] [--expect-held-hits N]\n");
 }
 
 bool parse_options(int argc, char **argv, Options &options) {
@@ -87,6 +92,14 @@ bool parse_options(int argc, char **argv, Options &options) {
       options.expect_hit_latency = unsigned(number);
     else if (name == "--expect-block-start-traps" && numeric)
       options.expect_block_start_traps = unsigned(number);
+    else if (name == "--redirect-pairs" && numeric)
+      options.redirect_pairs = unsigned(number);
+    else if (name == "--late-mispredict" && numeric && number > 0)
+      options.late_mispredict = unsigned(number);
+    else if (name == "--expect-tage-decrements" && numeric)
+      options.expect_tage_decrements = number;
+    else if (name == "--expect-held-hits" && numeric)
+      options.expect_held_hits = number;
     else if (name == "--upc-target")
       options.upc_target = std::strtod(value.c_str(), nullptr);
     else if (name == "--resolve") {
@@ -175,6 +188,9 @@ struct ResetWindow {
 void harness_hook_reset() __attribute__((weak));
 void dut_set_parity_flips(unsigned count, const uint64_t *committed, uint64_t total);
 void dut_set_uoc_parity_flips(unsigned count);
+void dut_expect_assertions(bool on);
+unsigned dut_assertion_failures(std::string &first);
+bool dut_assertions_recorded();
 void harness_hook_cycle(uint64_t, const Ports &) __attribute__((weak));
 bool harness_hook_final(std::string &) __attribute__((weak));
 
@@ -234,6 +250,10 @@ int main(int argc, char **argv) {
 
   dut_set_parity_flips(options.parity_flips, &stats.committed, log.size());
   dut_set_uoc_parity_flips(options.uoc_parity_flips);
+  if (options.late_mispredict) {
+    if (!dut_assertions_recorded()) return finish(false, "--late-mispredict needs a build that records assertion failures");
+    dut_expect_assertions(true);
+  }
   std::unique_ptr<Dut> dut(make_dut(argc, argv, options.seed));
   Ports ports;
   ports.enable = true;
@@ -312,10 +332,40 @@ int main(int argc, char **argv) {
       if (backend.failed() && failure.empty()) failure = backend.error();
     }
     if (harness_hook_cycle) harness_hook_cycle(cycle, ports);
-    if (failure.empty() && pred_model_ok && !pred_model_ok())
+    uint64_t late_cycle = 0, late_commit = 0;
+    unsigned late_idx = 0;
+    bool late = backend.late_sent(late_cycle, late_commit, late_idx);
+    if (failure.empty() && pred_model_ok && !pred_model_ok() && !late)
       failure = "cycle " + std::to_string(cycle) + ": prediction model: " + pred_model_error();
 
     dut->clock();
+
+    // the run ends at the first assertion failure, which must be the FTQ checker's after the late mispredict
+    if (options.late_mispredict && failure.empty()) {
+      std::string where;
+      if (dut_assertion_failures(where)) {
+        if (!late)
+          failure = "cycle " + std::to_string(cycle) + ": assertion " + where + " failed before the late mispredict";
+        else if (where.find("nfe_ftq_chk.sv") == std::string::npos)
+          failure = "cycle " + std::to_string(cycle) + ": assertion " + where +
+                    " failed after the late mispredict, expected the bound FTQ checker";
+        else {
+          std::printf("expected protocol error  mispredict of cycle %llu names entry %u, released by the commit of "
+                      "cycle %llu; %s failed in cycle %llu\n",
+                      (unsigned long long)late_cycle, late_idx, (unsigned long long)late_commit, where.c_str(),
+                      (unsigned long long)cycle);
+          dut->finish();
+          return finish(true, "");
+        }
+        break;
+      }
+      if (late && cycle >= late_cycle + kLateWindow) {
+        failure = "cycle " + std::to_string(cycle) + ": the mispredict of cycle " + std::to_string(late_cycle) +
+                  " names entry " + std::to_string(late_idx) + ", released by the commit of cycle " +
+                  std::to_string(late_commit) + ", and no assertion of the bound FTQ checker failed";
+        break;
+      }
+    }
     if (first_out) {
       window++;
       progress_cycle = cycle;
@@ -459,6 +509,27 @@ int main(int argc, char **argv) {
     if (axi.timed_returns() == 0 && failure.empty())
       failure = "--fill-at-redirect asked for, but no fill returned in the cycle of a redirect";
   }
+  if (options.redirect_pairs) {
+    uint64_t repeated = pred_model_repeated_repairs ? pred_model_repeated_repairs() : 0;
+    std::printf("redirect pairs           %llu interrupts sent in the cycle after a mispredict, %llu repairs followed "
+                "by another redirect before any block was written\n",
+                (unsigned long long)stats.redirect_pairs, (unsigned long long)repeated);
+    if (failure.empty() && !pred_model_repeated_repairs)
+      failure = "--redirect-pairs needs the prediction model";
+    else if (failure.empty() && repeated < options.redirect_pairs)
+      failure = "--redirect-pairs " + std::to_string(options.redirect_pairs) + " asked for, but only " +
+                std::to_string(repeated) + " repairs were followed by a redirect before any block was written";
+  }
+  if (options.expect_tage_decrements && failure.empty()) {
+    if (!pred_model_decrements)
+      failure = "--expect-tage-decrements needs the prediction model";
+    else if (pred_model_decrements() < options.expect_tage_decrements)
+      failure = "tagged-table useful decrements " + std::to_string(pred_model_decrements()) + ", expected at least " +
+                std::to_string(options.expect_tage_decrements);
+  }
+  if (options.expect_held_hits && failure.empty() && uoc_held_hits() < options.expect_held_hits)
+    failure = "fault micro-ops with the next block last streamed from the micro-op cache " +
+              std::to_string(uoc_held_hits()) + ", expected at least " + std::to_string(options.expect_held_hits);
   if (options.axi_errors && axi.error_lines() == 0 && failure.empty())
     failure = "--axi-errors asked for, but no line could be given an error";
   return finish(failure.empty(), failure);

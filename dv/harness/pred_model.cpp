@@ -51,6 +51,8 @@ struct Stats {
   uint64_t longest_discard = 0;
   uint64_t allocations = 0;
   uint64_t decrements = 0;
+  uint64_t repeated_repairs = 0;
+  uint64_t tops_after_reset = 0;
   uint64_t longest_history = 0;
   uint64_t cond_slots = 0;
   uint64_t tagged_directions = 0;
@@ -126,6 +128,8 @@ struct Model {
   bool halted = false;
   bool redirect_cycle_valid = false;
   uint64_t redirect_cycle = 0;
+  bool written_since_redirect = true;
+  bool reset_mid_run = false;
 
   // bubble and replay measure
   std::vector<TakenRecord> taken = std::vector<TakenRecord>(64);
@@ -508,11 +512,14 @@ void release_one(Model &m, uint64_t cycle) {
 }
 
 void reset_control(Model &m) {
+  if (m.stats.predictions) m.reset_mid_run = true;
   for (auto &set : m.btb_valid)
     for (bool &v : set) v = false;
-  // entries keep their contents through reset, but the design may clear them, so the model stops trusting them
   m.ras.ptr = 0;
-  for (bool &known : m.ras.known) known = false;
+  for (unsigned i = 0; i < kRasEntries; i++) {
+    m.ras.entry[i] = 0;
+    m.ras.known[i] = true;
+  }
   for (auto &table : m.tage)
     for (auto &half : table)
       for (TageEntry &e : half) e.valid = false;
@@ -530,6 +537,7 @@ void reset_control(Model &m) {
   m.chain_start = m.boot_addr;
   m.halted = false;
   m.redirect_cycle_valid = false;
+  m.written_since_redirect = true;
   for (TakenRecord &r : m.taken) r = TakenRecord();
   m.interval_open = false;
   m.now = CycleState();
@@ -921,6 +929,8 @@ void commit(uint64_t cycle, unsigned idx, bool last) {
 
 void redirect(uint64_t cycle, const Redirect &given) {
   Model &m = model();
+  if (!m.written_since_redirect) m.stats.repeated_repairs++;
+  m.written_since_redirect = false;
   m.redirect_cycle_valid = true;
   m.redirect_cycle = cycle;
   m.stats.redirects++;
@@ -1025,7 +1035,10 @@ void s1(uint64_t cycle, unsigned idx, const Prediction &seen, const Meta &seen_m
   b.snap_top = m.ras.entry[m.ras.ptr];
   b.snap_top_known = m.ras.known[m.ras.ptr];
   check(cycle, idx, start, "s0_snap.ras_ptr", b.snap_ptr, m.seen_ptr[idx]);
-  if (b.snap_top_known) check(cycle, idx, start, "s0_snap.ras_top", b.snap_top, m.seen_top[idx] & kVaMask);
+  if (b.snap_top_known) {
+    check(cycle, idx, start, "s0_snap.ras_top", b.snap_top, m.seen_top[idx] & kVaMask);
+    if (m.reset_mid_run) m.stats.tops_after_reset++;
+  }
   b.snap_hist = m.hist;
   check_history(m, cycle, idx, start, m.hist, m.seen_hist[idx], m.seen_folds[idx]);
   m.stats.snapshots++;
@@ -1125,6 +1138,7 @@ void s0(uint64_t cycle, unsigned idx, uint64_t start, unsigned snap_ptr, uint64_
   m.predicted[idx] = false;
   m.blocks[idx] = Block();
   m.awaiting_s1.push_back(idx);
+  m.written_since_redirect = true;
   m.write_ptr = (m.write_ptr + 1) % m.depth;
   m.inflight++;
 
@@ -1350,6 +1364,10 @@ PredictionBubbles pred_model_bubbles() { return pred_model::model().bubbles; }
 
 BlockStartTraps pred_model_block_start_traps() { return pred_model::model().traps; }
 
+uint64_t pred_model_decrements() { return pred_model::model().stats.decrements; }
+
+uint64_t pred_model_repeated_repairs() { return pred_model::model().stats.repeated_repairs; }
+
 void pred_model_stats(FILE *out) {
   const pred_model::Stats &s = pred_model::model().stats;
   fprintf(out, "pred_model: predictions checked %" PRIu64 ", snapshots checked %" PRIu64 ", redirects %" PRIu64
@@ -1363,6 +1381,9 @@ void pred_model_stats(FILE *out) {
           s.histories, s.repairs, s.tage_writes, s.ind_writes);
   fprintf(out, "pred_model: longest repair discarded %" PRIu64 " written blocks and %" PRIu64 " history bits\n",
           s.longest_discard, s.longest_history);
+  fprintf(out, "pred_model: repairs followed by another redirect before any block was written %" PRIu64
+               ", return-stack tops checked after a mid-run reset %" PRIu64 "\n",
+          s.repeated_repairs, s.tops_after_reset);
   fprintf(out, "pred_model: tagged allocations %" PRIu64 ", mispredicts with every candidate useful %" PRIu64 "\n",
           s.allocations, s.decrements);
   fprintf(out, "pred_model: cond slots predicted %" PRIu64 " (%" PRIu64 " by a tagged table), indirect-table targets %" PRIu64

@@ -45,6 +45,8 @@ struct PredictionBubbles {
   uint64_t successor_hits = 0;
 };
 PredictionBubbles pred_model_bubbles();
+uint64_t pred_model_decrements();
+uint64_t pred_model_repeated_repairs();
 void pred_model_mispredicts(FILE *out, uint64_t committed);
 
 // exception and interrupt redirects at offset 0 of their entry, element 0 for exceptions and 1 for
