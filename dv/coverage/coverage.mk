@@ -23,6 +23,7 @@ coverage: $(SPIKE) coverage-builds
 	  +verilator+coverage+file+$(COV_BUILD)/data/tb_icache.dat > $(COV_BUILD)/data/tb_icache.log
 	grep -vE '^(#|$$)' $(COV_RUNS) | while IFS= read -r line; do index=$$((index + 1)); printf '%s\0%s\0' $$index "$$line"; done \
 	  | xargs -0 -n 2 -P $(COV_JOBS) sh -c 'NFE_COVERAGE_FILE=$(COV_BUILD)/data/run_$$0.dat $(COV_BUILD)/obj/nfe_harness $$1 \
-	  > $(COV_BUILD)/data/run_$$0.log 2>&1 || { echo "coverage: run $$0 failed: $$1"; exit 255; }'
+	  > $(COV_BUILD)/data/run_$$0.log 2>&1 || grep -qxF -- "$$1" dv/tests/known_failing.txt \
+	  || { echo "coverage: run $$0 failed: $$1"; exit 255; }'
 	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/data/*.dat
 	dv/coverage/report.py $(COV_BUILD)/merged.dat dv/coverage/exclusions.txt

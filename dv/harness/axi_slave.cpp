@@ -144,6 +144,7 @@ std::string AxiSlave::observe(const Ports &ports, uint64_t cycle) {
                     (unsigned long long)ports.araddr, ports.arprot, expected, priv_);
       return text;
     }
+    if (!priv_) user_reads_++;
   }
 
   if (ports.araddr % kLineBytes || ports.arlen != 3 || ports.arsize != 4 || ports.arburst != 1 ||
@@ -242,6 +243,7 @@ std::string L2Tlb::observe(const Ports &ports, uint64_t cycle) {
                   (unsigned long long)ports.tlb_req_vpn, ports.tlb_req_asid, asid);
     return text;
   }
+  if (asid) asid_walks_++;
   result_ = sv39_walk(memory_, ports.satp, ports.tlb_req_vpn);
   busy_ = true;
   done_cycle_ = cycle + 1 + rng_() % 10;

@@ -612,6 +612,7 @@ void Backend::check_uop(const Ports &ports, unsigned slot, uint64_t cycle) {
   if (stats_.uops_at.size() <= cycle) stats_.uops_at.resize(cycle + 1);
   stats_.uops_at[cycle]++;
   if (seen.fault) stats_.fault_uops++;
+  if (fetch_fault) stats_.fetch_fault_uops++;
   if (seen.fused) stats_.fused++;
   if (action != ACT_NONE) dropping_ = true;
 }

@@ -14,6 +14,7 @@ struct Stats {
   uint64_t bubble_cycles = 0;
   uint64_t interrupts = 0, debug_halts = 0, exceptions = 0;
   uint64_t fault_uops = 0;
+  uint64_t fetch_fault_uops = 0;
   uint64_t redirect_pairs = 0;
   uint64_t fused = 0;
   std::vector<uint8_t> uops_at;

@@ -206,6 +206,7 @@ class AxiSlave {
   void align_with_redirect(Ports &ports, uint64_t cycle);
   uint64_t timed_returns() const { return timed_returns_; }
   uint64_t reads() const { return reads_; }
+  uint64_t user_reads() const { return user_reads_; }
   uint64_t error_lines() const { return error_set_.size(); }
 
  private:
@@ -235,6 +236,7 @@ class AxiSlave {
   std::set<uint64_t> executed_lines_;
   std::set<uint64_t> error_set_;
   uint64_t reads_ = 0;
+  uint64_t user_reads_ = 0;
 
   struct Timed {
     uint64_t address, cycle;
@@ -253,6 +255,7 @@ class L2Tlb {
   void drive(Ports &ports, uint64_t cycle);
   std::string observe(const Ports &ports, uint64_t cycle);
   uint64_t walks() const { return walks_; }
+  uint64_t asid_walks() const { return asid_walks_; }
 
  private:
   Memory &memory_;
@@ -265,6 +268,7 @@ class L2Tlb {
   uint64_t req_vpn_ = 0;
   unsigned req_asid_ = 0;
   uint64_t walks_ = 0;
+  uint64_t asid_walks_ = 0;
 };
 
 // stall events and micro-op cache measurements from the ports and the observation points

@@ -498,9 +498,12 @@ int main(int argc, char **argv) {
     if (options.expect_block_start_traps && failure.empty())
       failure = "block-start traps cannot be measured in this build";
   }
-  std::printf("AXI reads %llu, error lines %llu, L2 TLB walks %llu, fault micro-ops %llu\n",
-              (unsigned long long)axi.reads(), (unsigned long long)axi.error_lines(),
-              (unsigned long long)tlb.walks(), (unsigned long long)stats.fault_uops);
+  std::printf("AXI reads %llu (%llu requested in U mode), error lines %llu, L2 TLB walks %llu (%llu with a nonzero "
+              "ASID), fault micro-ops %llu (%llu fetch faults)\n",
+              (unsigned long long)axi.reads(), (unsigned long long)axi.user_reads(),
+              (unsigned long long)axi.error_lines(), (unsigned long long)tlb.walks(),
+              (unsigned long long)tlb.asid_walks(), (unsigned long long)stats.fault_uops,
+              (unsigned long long)stats.fetch_fault_uops);
   events_report(stdout);
   if (pred_model_stats) pred_model_stats(stdout);
   if (options.fill_at_redirect) {
