@@ -409,6 +409,13 @@ a write with no valid lane and the block-end flag. Only the input that holds
 the expected FTQ index is ready, so blocks from the two paths may alternate
 every cycle.
 
+Once a fault micro-op is written, neither input is ready until a redirect of
+the back end empties the queue. ``nfe_align`` holds the blocks behind a fetch
+fault, but an illegal instruction is found only by the decoder, and a younger
+block after it may already be decided as a micro-op cache hit. The stop
+outlasts a predecode correction, which keeps the fault's block. The waiting
+producer is not counted as a queue-full event.
+
 Micro-op cache
 --------------
 

@@ -31,6 +31,7 @@ module nfe_uopq_chk
     input logic [PTR_W-1:0] head_i,
     input logic [PTR_W-1:0] tail_i,
     input ftq_idx_t expect_i,
+    input logic stopped_i,
     input uop_t [DEPTH-1:0] entry_i
 );
 
@@ -149,6 +150,40 @@ module nfe_uopq_chk
     end
   end
 
+  // a fault micro-op is the last one admitted until a flushing redirect
+  logic [UOPQ_IN_W-1:0] dec_fault;
+  logic [UOPQ_IN_W-1:0] uoc_fault;
+  logic [UOPQ_IN_W-1:0] dec_after_fault;
+  logic [UOPQ_IN_W-1:0] uoc_after_fault;
+  logic take_fault;
+  logic fault_open_q;
+
+  always_comb begin
+    logic dec_seen;
+    logic uoc_seen;
+
+    dec_seen = 1'b0;
+    uoc_seen = 1'b0;
+    for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
+      dec_fault[lane] = dec_uop_v_i[lane] && dec_uop_i[lane].fault;
+      uoc_fault[lane] = uoc_uop_v_i[lane] && uoc_uop_i[lane].fault;
+      dec_after_fault[lane] = dec_seen && dec_uop_v_i[lane];
+      uoc_after_fault[lane] = uoc_seen && uoc_uop_v_i[lane];
+      dec_seen = dec_seen || dec_fault[lane];
+      uoc_seen = uoc_seen || uoc_fault[lane];
+    end
+  end
+
+  assign take_fault = (dec_take && dec_fault != '0) || (uoc_take && uoc_fault != '0);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush_i) begin
+      fault_open_q <= 1'b0;
+    end else if (take_fault) begin
+      fault_open_q <= 1'b1;
+    end
+  end
+
   // one written micro-op is followed to its slot
 `ifdef FORMAL
   // the formal testbench drives instruction bit 0 alone, so only that bit is compared
@@ -254,11 +289,13 @@ module nfe_uopq_chk
   assert property (@(posedge clk_i) rst_i || &packed_ok);
   assert property (@(posedge clk_i) rst_i || !flush_i || uop_valid_i == '0);
   assert property (@(posedge clk_i) rst_i || !watch_shown || flush_i || watch_in_place);
+  assert property (@(posedge clk_i) rst_i || !fault_open_q || !(dec_take || uoc_take));
 
   // invariants that close the induction
   assert property (@(posedge clk_i) rst_i || ring_ok);
   assert property (@(posedge clk_i) rst_i || expect_i == expect_q);
   assert property (@(posedge clk_i) rst_i || !watch_q || watch_stored);
+  assert property (@(posedge clk_i) rst_i || fault_open_q == stopped_i);
 `else
   // queue never overflows and matches the reference count
   assert property (@(posedge clk_i) disable iff (rst_i) count_i <= COUNT_W'(DEPTH));
@@ -278,6 +315,18 @@ module nfe_uopq_chk
   assert property (@(posedge clk_i) disable iff (rst_i) dec_valid_i |-> (dec_uop_v_i & (dec_uop_v_i + 1'b1)) == '0);
   a_uoc_lanes_packed :
   assert property (@(posedge clk_i) disable iff (rst_i) uoc_valid_i |-> (uoc_uop_v_i & (uoc_uop_v_i + 1'b1)) == '0);
+
+  // a fault micro-op is the last correct-path micro-op until a flushing redirect
+  a_fault_ends_stream :
+  assert property (@(posedge clk_i) disable iff (rst_i) fault_open_q |-> !(dec_take || uoc_take));
+  a_dec_fault_last_lane :
+  assert property (@(posedge clk_i) disable iff (rst_i) dec_take |-> dec_after_fault == '0);
+  a_uoc_fault_last_lane :
+  assert property (@(posedge clk_i) disable iff (rst_i) uoc_take |-> uoc_after_fault == '0);
+  a_dec_fault_ends_block :
+  assert property (@(posedge clk_i) disable iff (rst_i) dec_take && dec_fault != '0 |-> dec_block_end_i);
+  a_uoc_fault_ends_block :
+  assert property (@(posedge clk_i) disable iff (rst_i) uoc_take && uoc_fault != '0 |-> uoc_block_end_i);
 
   // presentation
   assert property (@(posedge clk_i) disable iff (rst_i) &packed_ok);
@@ -333,5 +382,6 @@ bind nfe_uopq nfe_uopq_chk #(
     .head_i(head_q),
     .tail_i(tail_q),
     .expect_i(expect_q),
+    .stopped_i(stopped_q),
     .entry_i(entry_q)
 );

@@ -11,11 +11,13 @@ module nfe_uopq_formal_top
     input logic dec_valid,
     input logic [UOPQ_IN_W-1:0] dec_uop_v,
     input logic [UOPQ_IN_W-1:0] dec_mark,
+    input logic [UOPQ_IN_W-1:0] dec_fault,
     input ftq_idx_t dec_ftq_idx,
     input logic dec_block_end,
     input logic uoc_valid,
     input logic [UOPQ_IN_W-1:0] uoc_uop_v,
     input logic [UOPQ_IN_W-1:0] uoc_mark,
+    input logic [UOPQ_IN_W-1:0] uoc_fault,
     input ftq_idx_t uoc_ftq_idx,
     input logic uoc_block_end,
     input logic uop_ready,
@@ -49,13 +51,16 @@ module nfe_uopq_formal_top
   assign u_redirect_if.sfence_rs2_zero = 1'b0;
   assign u_redirect_if.halted = 1'b0;
 
-  // one payload bit per micro-op is enough to tell the followed one from the rest
+  // one payload bit per micro-op is enough to tell the followed one from the rest, and the fault
+  // bit drives the stop
   always_comb begin
     for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
       u_dec_if.uop[lane] = '0;
       u_dec_if.uop[lane].instr[0] = dec_mark[lane];
+      u_dec_if.uop[lane].fault = dec_fault[lane];
       u_uoc_if.uop[lane] = '0;
       u_uoc_if.uop[lane].instr[0] = uoc_mark[lane];
+      u_uoc_if.uop[lane].fault = uoc_fault[lane];
     end
   end
 

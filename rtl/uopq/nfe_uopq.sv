@@ -30,6 +30,7 @@ module nfe_uopq
   logic [PTR_W-1:0] tail_q;
   logic [COUNT_W-1:0] count_q;
   ftq_idx_t expect_q;
+  logic stopped_q;
 
   logic flush_all;
   logic [COUNT_W-1:0] space;
@@ -43,6 +44,7 @@ module nfe_uopq
   logic [UOPQ_IN_W-1:0] write_v;
   uop_t [UOPQ_IN_W-1:0] write_uop;
   logic write_end;
+  logic write_fault;
   logic [IN_COUNT_W-1:0] write_count;
   logic [COUNT_W-1:0] shown;
   logic [COUNT_W-1:0] read_count;
@@ -74,8 +76,8 @@ module nfe_uopq
   assign dec_match = (dec.ftq_idx == expect_q);
   assign uoc_match = (uoc.ftq_idx == expect_q) && !(dec.valid && dec_match);
 
-  assign dec.ready = !flush_all && dec_match && (COUNT_W'(dec_count) <= space);
-  assign uoc.ready = !flush_all && uoc_match && (COUNT_W'(uoc_count) <= space);
+  assign dec.ready = !flush_all && !stopped_q && dec_match && (COUNT_W'(dec_count) <= space);
+  assign uoc.ready = !flush_all && !stopped_q && uoc_match && (COUNT_W'(uoc_count) <= space);
   assign dec_take = dec.valid && dec.ready;
   assign uoc_take = uoc.valid && uoc.ready;
   assign write = dec_take || uoc_take;
@@ -84,6 +86,24 @@ module nfe_uopq
   assign write_uop = dec_take ? dec.uop : uoc.uop;
   assign write_end = dec_take ? dec.block_end : uoc.block_end;
   assign write_count = write ? (dec_take ? dec_count : uoc_count) : '0;
+
+  always_comb begin
+    write_fault = 1'b0;
+    for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
+      write_fault = write_fault || (write_v[lane] && write_uop[lane].fault);
+    end
+  end
+
+  // a fault micro-op ends the stream until a flushing redirect. Only the decoder sees an illegal
+  // instruction, so a younger micro-op cache hit would otherwise stream in behind it, also after a
+  // predecode correction of its block.
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush_all) begin
+      stopped_q <= 1'b0;
+    end else if (write && write_fault) begin
+      stopped_q <= 1'b1;
+    end
+  end
 
   // presentation
   assign shown = (count_q > COUNT_W'(DELIVER_W)) ? COUNT_W'(DELIVER_W) : count_q;
@@ -94,8 +114,8 @@ module nfe_uopq
     assign uop_o[slot] = entry_q[wrap(SUM_W'(head_q)+SUM_W'(slot))];
   end
 
-  assign ev_full_o = (dec.valid && dec_match && !dec.ready && !flush_all) ||
-      (uoc.valid && uoc_match && !uoc.ready && !flush_all);
+  assign ev_full_o = !stopped_q && ((dec.valid && dec_match && !dec.ready && !flush_all) ||
+      (uoc.valid && uoc_match && !uoc.ready && !flush_all));
   assign ev_bubble_o = uop_ready_i && !uop_valid_o[0];
 
   // storage, one enable per entry so that it stays in flops
