@@ -81,10 +81,11 @@ module nfe_ftq_chk
     end
   end
 
-  // named entries lie between commit and fetch
+  // named entries lie between commit and fetch. The commits of the redirect cycle are not yet in
+  // the commit pointer, so an entry released by a flagged commit in an earlier cycle is behind it.
   assign redirect_rel = rel_idx(redirect_idx, train_ptr[FTQ_IDX_W-1:0]);
   assign redirect_live = redirect_idx <= LAST_IDX && redirect_rel < fetch_rel
-      && redirect_rel + int'(redirect_inclusive) >= commit_rel && redirect_after_commits;
+      && redirect_rel >= commit_rel && redirect_after_commits;
 
   // slots in program order, nothing of an entry after its flagged micro-op
   int slot_rel[COMMIT_W];
