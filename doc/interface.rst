@@ -260,9 +260,10 @@ prediction once the FTQ is full.
 
 A mispredict, FENCE.I, SFENCE.VMA or context-change redirect must arrive no
 later than the cycle in which its named micro-op commits. Commits of that cycle
-are handled first. A redirect that names an entry already released in an
-earlier cycle is a protocol error, which the bound checker of ``nfe_ftq``
-reports.
+are handled first. The named micro-op is committed with ``commit_last_i`` set,
+so its commit releases the entry, and the redirect cannot follow in a later
+cycle. A redirect that names an entry already released in an earlier cycle is
+a protocol error, which the bound checker of ``nfe_ftq`` reports.
 
 AXI4 read master
 ~~~~~~~~~~~~~~~~
@@ -456,10 +457,15 @@ x0). HINT encodings are legal. Rounding-mode values, CSR numbers and privilege
 are checked by the back end, not here. An illegal instruction becomes a fault
 micro-op with cause 2 and the raw instruction bits as trap value.
 
-Fault micro-ops. A fault micro-op has ``uop_fault_o`` set, fu 15, no valid
-register, immediate 0, ``uop_einstr_o`` and ``uop_instr2_o`` 0, and
-``uop_instr_o`` 0 except for an illegal instruction. It is the last micro-op of
-its block, and fetch stops after it until the next redirect.
+Fault micro-ops. A fault micro-op has ``uop_fault_o`` set, fu 15, kind 0
+(``uop_br_o``), no valid register, immediate 0, and ``uop_einstr_o`` and
+``uop_instr2_o`` 0. For an illegal instruction ``uop_instr_o`` holds its raw
+bits and ``uop_rvc_o`` is set when it is 16 bits long. For a fetch fault both
+are 0. A fault micro-op is the last micro-op of its block and the last one
+presented until the next redirect of the back end. No micro-op of a younger
+block follows it, whether the block would be decoded or streamed from the
+micro-op cache, and a predecode correction of the fault's block does not end
+the stop.
 
 ===== ============================ ==========================================================
 cause meaning                      PC and trap value

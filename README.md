@@ -220,8 +220,6 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
-| micro-ops of a younger block are presented after a fault micro-op and before any redirect in `obj/cases/fault_jump_behind.elf --seed 1`, `obj/cases/exception_interrupt_block_start.elf --seed 8`, `--random 20000 --seed 5`, `--random 20000 --seed 6`, `--random 5000 --seed 7` and `--random 5000 --seed 8` (the whole lines are in `dv/tests/known_failing.txt`) | in all but the seed 7 run the faulting instruction is followed in its block by a direct jump or call, and the jump's target block is presented next. In the seed 7 run it is the fall-through block, which begins with the tail of a straddling instruction. Not analysed in the RTL. A fall-through block that last streamed from the micro-op cache stays out of the queue (`obj/cases/fault_hit_younger.elf`, 14 such faults) |
-| the bound FTQ checker does not flag a mispredict that arrives in the cycle after the commit that released its named entry (`--late-mispredict 1`) | for a redirect that includes its instruction, its liveness condition accepts the entry just behind the commit pointer. Three cycles late (`--late-mispredict 3`) the checker fires. Listed as a failing run |
 
 Weaknesses found by the unit designers, the verifiers, the reviews and the
 runs, none of which fails a test:
@@ -230,13 +228,11 @@ runs, none of which fails a test:
 | --- | --- |
 | a 32-bit instruction completed from the next block goes to the decoder as its own group | one extra cycle per straddling block on the decoder path |
 | an illegal instruction ends its block and carries its own prediction fields, which are 0 unless it was the block's last instruction | the fault micro-op is still precise |
-| the FTQ trusts the back end to commit in order and to name live entries | only the bound checker catches a protocol error, and not every one (see the known issues) |
+| the FTQ trusts the back end to commit in order and to name live entries | only the bound checker catches a protocol error, such as a mispredict that arrives after the commit of its named micro-op, whose entry would then not be trained |
 | training uses the FTQ metadata row read in the cycle before, so an entry must not be released in or before the cycle of its s1 write | the interface allows no such release, because a redirect or commit names a delivered micro-op; `a_train_meta_fresh` checks it in simulation, and the FTQ proofs cover only the read address, since the property with the s1 write did not finish an induction step in 5 minutes |
-| a mispredict that names an entry after its flagged micro-op committed may reach training too late | that entry's outcome is not trained |
 | the micro-BTB keeps full 41-bit tags and targets | about 2,800 flops |
 | an inclusive redirect at a 32-bit instruction on the last parcel before a page end sets the entry's end one parcel past the block limit | no stage reads that end afterwards, since training uses the recorded redirect |
 | the harness commits a micro-op only after its successor is delivered | commits closer to delivery are not exercised at the top level |
-| the interface gives no value for `uop_rvc_o` and `uop_br_o` of a fetch-fault micro-op | the harness expects 0 for both, as for a micro-op without instruction bits, and the design gives 0 in the runs of `make test` |
 | the harness accepts `arprot` bit 0 of the previous privilege for two cycles after `priv_i` changes | a read for a block that the context-change redirect flushes may still be requested in those cycles |
 | stall events 1, 2 and 8 are checked by the harness against windows and bounds, not cycle by cycle | their conditions are not visible at the ports |
 | the harness names the stage that held a slow hit redirect from the cycles of the s0 write, decision and first queue write of its block, and lists what the ports showed in those cycles | that evidence coincides with the delay and is not shown to cause it |
