@@ -381,16 +381,16 @@ id  fault                                            test that kills it
 === ================================================ ========================================
 8   the ITLB miss event is high whenever no walk is  ``tb_itlb_miss_event.sv``, which checks
     stale, also with no walk outstanding             the event against the walks it starts
-10  training inserts into an entry with one valid    the harness with ``--random 5000``, whose
-    slot as if both were valid, and drops one        model checks every BTB write
+10  training inserts into an entry with one valid    the harness, whose model checks every
+    slot as if both were valid, and drops one        BTB write
 13  a micro-BTB hit returns an empty entry           ``tb_ubtb_victim.sv``, which reads back
                                                      each entry it wrote
 20  a full micro-BTB always replaces entry 0         ``tb_ubtb_victim.sv``, which checks that
                                                      the entry used last survives a
                                                      replacement
-48  the folded-history mask of ``nfe_tage_hist`` is  the harness with ``--random 5000``, where
-    one bit wider, which ``bpu-tb`` passes           the history checker sees folds that no
-                                                     longer match the history buffer
+48  the folded-history mask of ``nfe_tage_hist`` is  the harness, where the history checker
+    one bit wider, which ``bpu-tb`` passes           sees folds that no longer match the
+                                                     history buffer
 57  the round-robin pointer of the micro-op cache    ``tb-uoc-replace``, whose first new
     build stays at way 0, which ``tb-uoc`` and the   window already misses
     harness on ``sw/uoc_half.elf`` pass
@@ -732,9 +732,26 @@ rows                   test                                           first fail
                                                                       cycle 7 (56)
 52                     ``tb-icache TB_ICACHE_SEEDS=1``                no progress in the ``parity_0`` scenario
                                                                       at cycle 3540
+10                     the harness on ``ras_overflow_recursion.elf``  the prediction model at cycle 174, a BTB
+                       ``--seed 10 --resolve 8:40 --ready 70``        write of entry 41 without slot 1
+48                     the harness on ``pmp_reset_entry.elf``         ``a_folds_match_buffer`` of the history
+                       ``--seed 15``                                  checker at cycle 152, after the repair
+                                                                      of the mispredict of cycle 150
 18, 21, 23, 24, 30     ``tb-decode TB_DECODE_SEEDS=1``                seed 1 of the bench
 44, 46, 50             ``tb-succ TB_SUCC_SEEDS=1``                    seed 1 of the bench
 ====================== ============================================== =========================================
+
+Rows 10 and 48 ran ``--random 5000 --seed 7 --interrupts 20 --debug-halts 5``
+before. Each was then run against the 76 top-level runs of ``make test`` that
+took at most 30 seconds, apart from the ``--late-mispredict`` runs, in order of
+their time (row 10 against the first 70 of them). Row 10 survived 38 and row 48
+survived 11. The test above is the run that killed its row in the least
+processor time, 0.47 seconds (row 10) and 0.37 seconds (row 48) with a harness
+built at ``-O0``, and it takes 1.7 and 1.3 seconds on the unmutated copy.
+``make mutants MUTANT_IDS="10 48"`` with ``MUTANT_JOBS=2`` and
+``MUTANT_THREADS=2`` killed both, at a load average near 30. The harness seed
+build took 195 processor seconds, and rows 10 and 48 took 89 and 166, most of
+it compiling. The costs below were measured with the former test.
 
 At 16 sets row 42 fails only the hit-rate floor. At 64 sets the random run of
 seed 2 also delivers a wrong micro-op at cycle 19,190, which costs a build of
