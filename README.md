@@ -232,25 +232,22 @@ runs, none of which fails a test:
 | --- | --- |
 | the carry register of `nfe_decode` holds up to seven micro-ops, the rest of a group whose lane 0 completes the block before | about 2,540 flops. The second stage also stops for one cycle when a block that holds nothing but a straddler follows a block whose micro-ops still wait in the carry register |
 | an illegal instruction ends its block and carries its own prediction fields, which are 0 unless it was the block's last instruction | the fault micro-op is still precise |
-| the FTQ trusts the back end to commit in order and to name live entries | only the bound checker catches a protocol error |
+| the FTQ trusts the back end to commit in order and to name live entries | only the bound checker catches a protocol error, such as a mispredict that arrives after the commit of its named micro-op, whose entry would then not be trained |
 | training uses the FTQ metadata row read in the cycle before, so an entry must not be released in or before the cycle of its s1 write | the interface allows no such release, because a redirect or commit names a delivered micro-op; `a_train_meta_fresh` checks it in simulation, and the FTQ proofs cover only the read address, since the property with the s1 write did not finish an induction step in 5 minutes |
-| a mispredict that names an entry after its flagged micro-op committed may reach training too late | that entry's outcome is not trained |
 | the micro-BTB keeps full 41-bit tags and targets | about 2,800 flops |
 | an inclusive redirect at a 32-bit instruction on the last parcel before a page end sets the entry's end one parcel past the block limit | no stage reads that end afterwards, since training uses the recorded redirect |
-| the harness commits a micro-op only after its successor is delivered, does not compare `rvc` and `br` of fetch-fault micro-ops, and does not check `arprot` bit 0 or the L2 TLB request ASID | those fields rest on unit tests and review |
+| the harness commits a micro-op only after its successor is delivered | commits closer to delivery are not exercised at the top level |
+| the harness accepts `arprot` bit 0 of the previous privilege for two cycles after `priv_i` changes | a read for a block that the context-change redirect flushes may still be requested in those cycles |
 | stall events 1, 2 and 8 are checked by the harness against windows and bounds, not cycle by cycle | their conditions are not visible at the ports |
 | the harness names the stage that held a slow hit redirect from the cycles of the s0 write, decision and first queue write of its block, and lists what the ports showed in those cycles | that evidence coincides with the delay and is not shown to cause it |
 | a completed fill waits in its buffer for up to four cycles after a redirect, and a block whose line waits there misses and waits for the install | a few cycles on that block. The harness therefore accepts I-cache miss event cycles for five more cycles after a fill |
 | an install released after four held cycles in a row, when a second redirect falls within them, can meet the launch of the second to fourth block after that redirect | that block reads again, two cycles late. The first block after a redirect never meets an install, and no run showed a slow hit redirect from it |
 | a training hold delays every step already taken by one cycle | a lookup after the hold may miss a write that it would otherwise have seen |
-| the prediction model does not check return-stack contents after a mid-run reset, and a repair followed by a second redirect before any block is written is not compared | a fault there could go unseen |
-| the tagged-table rule that lowers the useful counters when no table can allocate was never reached by a top-level run | it rests on the model's hand-worked test |
 | when the successor write buffer is full, its oldest write takes the bank and the lookup it meets gets no hint | costs at most the bubble that a replay would |
 | the micro-op cache misses by design on a straddling instruction whose tail lies beyond its own block's line, on a fall-through boundary between a LUI or AUIPC and its ADDI, and on a decoded block that arrives while the build buffer is still writing | lower hit rate |
 | the micro-op cache tags are about 33,000 flops (87 a line), and at `UOC_SETS` 64 half of each 64-row data macro is unused | area |
 | the I-cache data check bits are 8,192 flops, and a tag parity error clears one way per cycle | area, and a re-read per way on a multi-way error |
 | Spike turns an NA4 write into NAPOT at 4 KiB granularity, so no harness run shows the design an NA4 entry | the NA4-reads-as-OFF rule rests on the directed PMP bench |
-| after a fault micro-op, no directed test shows that a younger block already decided as a hit stays out of the queue | the hold in `nfe_align` rests on random programs with illegal instructions |
 | the pipeline Murphi model folds align and the two decode stages into two stages | see `doc/inclusion.rst` |
 | the FTQ proofs run at depths 16 and 20 only, the queue proof runs at a depth of 14 and carries one payload bit, and the micro-op cache proof runs at two ways and is bounded at 8 cycles without the data macros and stream stage | the first line write is reachable in cycle 6, so the bound never reaches the removal of a line that was already valid; see `doc/formal.rst` |
 | a unit bench of `make test` has no time limit of its own, and a harness run blocked in a call does not use processor time | it would hold CI until the run's overall time limit, which fails it |
