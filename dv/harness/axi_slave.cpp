@@ -140,8 +140,10 @@ std::string AxiSlave::observe(const Ports &ports, uint64_t cycle) {
     bool expected = priv_ != 0;
     bool before = priv_before_ != 0;
     if (privileged != expected && !(privileged == before && cycle <= priv_changed_ + kPrivSlack)) {
-      std::snprintf(text, sizeof text, "AXI read 0x%llx arprot %u, bit 0 must be %d with priv_i %u",
-                    (unsigned long long)ports.araddr, ports.arprot, expected, priv_);
+      std::snprintf(text, sizeof text,
+                    "AXI read 0x%llx arprot %u, bit 0 must be %d with priv_i %u (%u before cycle %llu)",
+                    (unsigned long long)ports.araddr, ports.arprot, expected, priv_, priv_before_,
+                    (unsigned long long)priv_changed_);
       return text;
     }
     if (!priv_) user_reads_++;
