@@ -345,7 +345,10 @@ flips a second bit into a word that already holds one. It keeps a map of the
 flipped words, clears it when a fill rewrites the line, and fails the run when
 a block leaves the tag stage with a flipped tag or half in its lines, when a
 parity error is reported for a line that holds no flipped bit, or when the run
-ends before every flip was made. The harness gives the count through
+ends before every flip was made. That last failure is reported after any
+earlier failure of the run, so it never hides the first. Each parity drop is
+passed with its set and stored tag to the harness's AXI model, which then lets
+the line be read again. The harness gives the count through
 the DPI function ``nfe_parity_flip_count`` and spreads the flips over the first
 nine tenths of the committed instructions through ``nfe_parity_flips_due``,
 the number of flips due so far. The micro-op cache arrays can be covered the

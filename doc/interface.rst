@@ -301,8 +301,16 @@ never carry the same address. The fill of a line completes on AXI even when the
 block that needed it was flushed, and it is installed unless a FENCE.I redirect
 was registered after the read was issued. A line needed again after such a
 FENCE.I gets a new fill buffer at once, and its read is issued after the last
-beat of the discarded read. When both lines of a line-crossing block miss, both
-reads are requested in the same cycle if two fill buffers are free.
+beat of the discarded read. A read whose address is accepted in the cycle in
+which the FENCE.I redirect is presented counts as issued before it. When both
+lines of a line-crossing block miss, both reads are requested in the same cycle
+if two fill buffers are free.
+
+An installed line stays valid until a later fill of its set replaces it, a
+parity error invalidates it, or a FENCE.I or reset clears the cache. Every hit
+also updates the pseudo-LRU state of its set, so any one later fill of the set
+can take the way of a line, including a fill whose read was issued before the
+line was installed.
 
 I-cache parity. Every 32 bits of line data and every tag carry an even parity
 bit, written with the line. A fetch checks the tags of every valid way in the

@@ -7,9 +7,35 @@ namespace {
 
 constexpr uint64_t kHoldCycles = 40;
 constexpr uint64_t kIcacheSets = 64;
-constexpr size_t kIcacheWays = 8;
+constexpr unsigned kPageBits = 12;
+
+AxiSlave *drop_listener = nullptr;
+
+uint64_t set_of(uint64_t address) { return (address / kLineBytes) % kIcacheSets; }
 
 }  // namespace
+
+AxiSlave::AxiSlave(Memory &memory, std::mt19937 &rng) : memory_(memory), rng_(rng) { drop_listener = this; }
+
+AxiSlave::~AxiSlave() {
+  if (drop_listener == this) drop_listener = nullptr;
+}
+
+void axi_parity_drop(unsigned set, uint64_t tag, bool tag_flipped) {
+  if (drop_listener) drop_listener->parity_drop(set, tag, tag_flipped);
+}
+
+// a flipped tag bit leaves the stored page one bit away from the line's own
+void AxiSlave::parity_drop(unsigned set, uint64_t tag, bool tag_flipped) {
+  for (auto timed = timed_.begin(); timed != timed_.end();) {
+    uint64_t difference = (timed->address >> kPageBits) ^ tag;
+    bool same = difference == 0 || (tag_flipped && __builtin_popcountll(difference) == 1);
+    if (set_of(timed->address) == set && same)
+      timed = timed_.erase(timed);
+    else
+      ++timed;
+  }
+}
 
 void AxiSlave::reset() {
   outstanding_.clear();
@@ -76,10 +102,13 @@ void AxiSlave::align_with_redirect(Ports &ports, uint64_t cycle) {
 std::string AxiSlave::observe(const Ports &ports, uint64_t cycle) {
   char text[200];
 
-  // a line returned with a redirect is installed, so it is not read again until it can have been replaced
-  if (ports.redirect_valid && ports.redirect_cause == RD_FENCE_I) timed_.clear();
+  // a line returned with a redirect is installed, so it is not read again before it can have left the cache
+  bool fence_now = ports.redirect_valid && ports.redirect_cause == RD_FENCE_I;
+  if (fence_now) {
+    timed_.clear();
+    for (Read &read : outstanding_) read.discarded = true;
+  }
   if (ports.arvalid && ports.arready) {
-    uint64_t set = (ports.araddr / kLineBytes) % kIcacheSets;
     for (auto timed = timed_.begin(); timed != timed_.end();) {
       if (timed->address == ports.araddr) {
         std::snprintf(text, sizeof text,
@@ -88,20 +117,24 @@ std::string AxiSlave::observe(const Ports &ports, uint64_t cycle) {
                       (unsigned long long)timed->address, (unsigned long long)timed->cycle);
         return text;
       }
-      if ((timed->address / kLineBytes) % kIcacheSets == set) timed->others.insert(ports.araddr);
-      if (timed->others.size() >= kIcacheWays)
+      if (set_of(timed->address) == set_of(ports.araddr))
         timed = timed_.erase(timed);
       else
         ++timed;
     }
   }
+
+  // a fill of the same set still in flight installs later and may take the line's way
   if (timed_now_) {
     if (!(ports.redirect_valid && ports.rvalid && ports.rready && ports.rlast)) {
       std::snprintf(text, sizeof text, "AXI last beat timed against a redirect was not taken in the redirect's cycle");
       return text;
     }
     const Read &read = outstanding_[size_t(presented_)];
-    if (!read.error) timed_.push_back({read.address, cycle, {}});
+    bool followed = false;
+    for (const Read &other : outstanding_)
+      followed |= &other != &read && !other.error && !other.discarded && set_of(other.address) == set_of(read.address);
+    if (!read.error && !read.discarded && !followed) timed_.push_back({read.address, cycle});
     timed_returns_++;
   }
 
@@ -170,6 +203,7 @@ std::string AxiSlave::observe(const Ports &ports, uint64_t cycle) {
   }
   read.ready_cycle = cycle + 20 + rng_() % 41;
   read.beat = 0;
+  read.discarded = fence_now;
   outstanding_.push_back(read);
   reads_++;
   return "";

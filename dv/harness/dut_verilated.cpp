@@ -212,3 +212,20 @@ extern "C" unsigned nfe_uoc_parity_flips_due() {
   uint64_t due = *parity_flip_progress * uoc_flip_count * 10 / (parity_flip_total * 9) + 1;
   return unsigned(std::min<uint64_t>(due, uoc_flip_count));
 }
+
+// parity drops go to the AXI model, and a flip shortfall waits behind the run's own failure
+namespace {
+
+std::string flip_shortfall;
+
+}  // namespace
+
+std::string dut_flip_shortfall() { return flip_shortfall; }
+
+extern "C" void nfe_icache_parity_drop(unsigned set, unsigned long long tag, unsigned char tag_flipped) {
+  axi_parity_drop(set, tag, tag_flipped);
+}
+
+extern "C" void nfe_flip_shortfall(const char *text) {
+  if (flip_shortfall.empty()) flip_shortfall = text;
+}

@@ -191,7 +191,8 @@ bool translate_fetch(const Memory &memory, uint64_t satp, unsigned priv, uint64_
 
 class AxiSlave {
  public:
-  AxiSlave(Memory &memory, std::mt19937 &rng) : memory_(memory), rng_(rng) {}
+  AxiSlave(Memory &memory, std::mt19937 &rng);
+  ~AxiSlave();
   void reset();
   void drive(Ports &ports, uint64_t cycle);
   // returns an empty string or a protocol error
@@ -203,6 +204,8 @@ class AxiSlave {
   uint64_t timed_returns() const { return timed_returns_; }
   uint64_t reads() const { return reads_; }
   uint64_t error_lines() const { return error_set_.size(); }
+  // a parity error invalidated a line of this set, tag as read from the flops
+  void parity_drop(unsigned set, uint64_t tag, bool tag_flipped);
 
  private:
   struct Read {
@@ -214,6 +217,7 @@ class AxiSlave {
     unsigned resp;
     uint64_t ready_cycle;
     unsigned beat;
+    bool discarded;
   };
 
   Memory &memory_;
@@ -231,13 +235,15 @@ class AxiSlave {
 
   struct Timed {
     uint64_t address, cycle;
-    std::set<uint64_t> others;
   };
   bool hold_last_ = false;
   bool timed_now_ = false;
   uint64_t timed_returns_ = 0;
   std::vector<Timed> timed_;
 };
+
+// parity drops reported by the I-cache flip module
+void axi_parity_drop(unsigned set, uint64_t tag, bool tag_flipped);
 
 class L2Tlb {
  public:

@@ -175,6 +175,7 @@ struct ResetWindow {
 void harness_hook_reset() __attribute__((weak));
 void dut_set_parity_flips(unsigned count, const uint64_t *committed, uint64_t total);
 void dut_set_uoc_parity_flips(unsigned count);
+std::string dut_flip_shortfall();
 void harness_hook_cycle(uint64_t, const Ports &) __attribute__((weak));
 bool harness_hook_final(std::string &) __attribute__((weak));
 
@@ -342,6 +343,7 @@ int main(int argc, char **argv) {
   dut->clock();
   dut->finish();
   stats.cycles = cycle + 1;
+  if (failure.empty()) failure = dut_flip_shortfall();
 
   if (failure.empty() && harness_hook_final && !harness_hook_final(err)) failure = err;
   std::string event_error;

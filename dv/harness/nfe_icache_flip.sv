@@ -29,6 +29,14 @@ module nfe_icache_flip
 
   import "DPI-C" function int unsigned nfe_parity_flips_due();
 
+  import "DPI-C" function void nfe_icache_parity_drop(
+    input int unsigned set,
+    input longint unsigned tag,
+    input bit tag_flipped
+  );
+
+  import "DPI-C" function void nfe_flip_shortfall(input string text);
+
   // words holding one flipped bit; a second flip in the same word is never made
   logic [IC_SETS-1:0][IC_WAYS-1:0] tag_bad;
   logic [IC_SETS-1:0][IC_WAYS-1:0][1:0][WORDS-1:0] word_bad;
@@ -163,6 +171,8 @@ module nfe_icache_flip
       end
       if (drop_i) begin
         drops++;
+        nfe_icache_parity_drop(drop_set_i, longint'(nfe_icache.u_tags.tag_q[drop_set_i][drop_way_i]),
+                               tag_bad[drop_set_i][drop_way_i]);
         if (tag_bad[drop_set_i][drop_way_i] || word_bad[drop_set_i][drop_way_i] != '0) begin
           drops_flipped++;
         end else begin
@@ -186,7 +196,7 @@ module nfe_icache_flip
       $display(
           "parity flips             %0d of %0d made (%0d in tags), %0d lines dropped on a parity error (%0d holding a flip)",
           applied, budget, applied_tag, drops, drops_flipped);
-      if (applied < budget) $error("parity flips: the run ended before every flip was made");
+      if (applied < budget) nfe_flip_shortfall("parity flips: the run ended before every flip was made");
     end
   end
 

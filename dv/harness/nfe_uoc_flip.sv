@@ -42,6 +42,8 @@ module nfe_uoc_flip
 
   import "DPI-C" function int unsigned nfe_uoc_parity_flips_due();
 
+  import "DPI-C" function void nfe_flip_shortfall(input string text);
+
   // one flipped bit at most per tag and per stored micro-op, with the cycle it was made in
   logic [SETS-1:0][UOC_WAYS-1:0] tag_bad;
   longint unsigned tag_at[SETS][UOC_WAYS];
@@ -224,7 +226,7 @@ module nfe_uoc_flip
       $display(
           "uoc parity flips         %0d of %0d made (%0d in tags), %0d tag and %0d data parity clears",
           applied, budget, applied_tag, tag_clears, data_clears);
-      if (applied < budget) $error("uoc parity flips: the run ended before every flip was made");
+      if (applied < budget) nfe_flip_shortfall("uoc parity flips: the run ended before every flip was made");
     end
   end
 
