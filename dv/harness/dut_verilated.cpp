@@ -242,3 +242,19 @@ void vl_stop(const char *filename, int linenum, const char *hier) {
 #else
 bool dut_assertions_recorded() { return false; }
 #endif
+// parity drops go to the AXI model, and a flip shortfall waits behind the run's own failure
+namespace {
+
+std::string flip_shortfall;
+
+}  // namespace
+
+std::string dut_flip_shortfall() { return flip_shortfall; }
+
+extern "C" void nfe_icache_parity_drop(unsigned set, unsigned long long tag, unsigned char tag_flipped) {
+  axi_parity_drop(set, tag, tag_flipped);
+}
+
+extern "C" void nfe_flip_shortfall(const char *text) {
+  if (flip_shortfall.empty()) flip_shortfall = text;
+}

@@ -191,6 +191,7 @@ void dut_set_uoc_parity_flips(unsigned count);
 void dut_expect_assertions(bool on);
 unsigned dut_assertion_failures(std::string &first);
 bool dut_assertions_recorded();
+std::string dut_flip_shortfall();
 void harness_hook_cycle(uint64_t, const Ports &) __attribute__((weak));
 bool harness_hook_final(std::string &) __attribute__((weak));
 
@@ -392,6 +393,7 @@ int main(int argc, char **argv) {
   dut->clock();
   dut->finish();
   stats.cycles = cycle + 1;
+  if (failure.empty()) failure = dut_flip_shortfall();
 
   if (failure.empty() && harness_hook_final && !harness_hook_final(err)) failure = err;
   std::string event_error;
