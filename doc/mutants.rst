@@ -705,8 +705,12 @@ pairs ``fill_tried_q`` only while ``busy_q`` is set, in the first-cycle
 assumption and in the assertion. ``fill_tried_q`` is read only through
 ``fill_want``, which needs ``busy_q``, and it is cleared in every cycle without
 ``busy_q``, so this pairing is 1-inductive. Both pass by k-induction at depth 1
-with ``smtbmc bitwuzla``, row 107 in 1,127 seconds and row 87 in 668 seconds,
-at a load average near 30. A first run of row 87 without the pairing in the
+with ``smtbmc bitwuzla``. At 64 sets row 107 took 1,127 seconds and row 87 668
+seconds at a load average near 30, too close to the table's limit of 1,200
+seconds a row in CI, so both miters run at 16 sets, the smallest size that the
+sweeps build. Neither mutated line reads the set index. At 16 sets they took
+543 and 552 seconds (356 and 276 seconds of processor time) at a load average
+near 12. A first run of row 87 without the pairing in the
 first-cycle assumption failed its base case in step 0, as expected.
 
 Row 49
