@@ -142,7 +142,7 @@ high and no mispredict.
 | prediction bubbles per taken block predicted by the micro-BTB | 0 | 0 (max 0) on every run | all runs, e.g. `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | prediction bubbles per taken block predicted by the main BTB only, direction from TAGE or not | at most 1 | 1.0 (max 1) on every run | same |
 | successor-table hits | result only | 15,206 (bb4_128), 18,474 (bb4_576), 6,617 (succ_chain) | the kernel lines above and `--elf obj/cases/succ_chain.elf --seed 1 --ready 100` |
-| redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 699 of calltree, all 533, 467, 139, 105, 85, 95 and 417 of the seven random lines with `--expect-hit-latency 5`). `uoc_hit_itlb_walk` counts 225 hit redirects apart, whose first block waited for a walk (up to 23 cycles) | bb4_128_mispredict line above, calltree, the random lines with `--expect-hit-latency 5`, `--elf obj/cases/uoc_hit_itlb_walk.elf --seed 1 --expect-hit-latency 5` |
+| redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 699 of calltree, all 533, 467, 139, 105, 85, 95 and 417 of the seven random lines with `--expect-hit-latency 5`, all 599 of `redirect_meets_training`). The seed 41 line now stops at cycle 38724 on the `arprot` check (see the known issues), and its figure comes from its last whole run, before that check was added. `uoc_hit_itlb_walk` counts 225 hit redirects apart, whose first block waited for a walk (up to 23 cycles) | bb4_128_mispredict line above, calltree, the random lines with `--expect-hit-latency 5`, `--elf obj/cases/uoc_hit_itlb_walk.elf --seed 1 --expect-hit-latency 5`, `--elf obj/cases/redirect_meets_training.elf --seed 1 --ready 100 --expect-hit-latency 5` |
 | redirect to first micro-op, I-cache and decoder, line present | 8 cycles | 7 (calltree min and most often) | calltree |
 | micro-op cache hit rate, footprint half the capacity, with the lines it needs when every window is packed six micro-ops to a line | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass, 289 lines); 93.41% and 92.16% with random entry offsets and 8- and 4-instruction blocks (325 lines with three sets over six, and 397 lines, more than the cache has); 38.23% on a straight loop of 32-bit instructions with its head at byte 4 of a window (289 lines); 97.45% on RVC-dense windows with fused pairs (266 lines) | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf`, `obj/cases/uoc_half_straight_head4.elf`, `obj/cases/uoc_half_rvc_fused.elf` likewise |
 | micro-ops per cycle, RVC-dense straight loop in which every block completes a 32-bit instruction begun on parcel 15 of the block before | result only | 4.290, against 3.770 while such an instruction took a decode group of its own. Sustained delivery 4.570 against 3.975. The micro-op cache streamed 34.03% of the blocks in both | `--elf obj/cases/decode_straddle_groups.elf --seed 1 --ready 100` |
