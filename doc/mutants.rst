@@ -332,7 +332,7 @@ these lines into its output. The script fails when a row was not run,
 when a proof failed, or when a survivor is neither waived nor recorded as
 ``survived``. A row recorded as ``survived`` is an open finding listed among
 the known issues of the README, and the script names it as a known survivor.
-Rows 84, 93 and 115 have that status at present. A row recorded as killed that
+Rows 93 and 115 have that status at present. A row recorded as killed that
 survives fails the target.
 
 ================== =================== ==========================================
@@ -398,8 +398,8 @@ ctrl    4       2      5        0          1        0
 decode  12      17     28       0          0        1
 fetch   5       3      8        0          0        0
 ftq     1       0      1        0          0        0
-uoc     25      24     44       3          0        2
-total   58      57     105      5          2        3
+uoc     25      24     45       3          0        1
+total   58      57     106      5          2        2
 ======= ======= ====== ======== ========== ======== ========
 
 The first full run of the table took 44 minutes 28 seconds with
@@ -535,8 +535,9 @@ Rows 84 and 93 change only which lines stay resident. Row 84 clears the other
 lines of the victim's window in every cycle without a line write, and row 93
 ages a line in every cycle of the write phase. They name the harness on
 ``sw/uoc_half.elf`` with ``--expect-hit-rate 95``, the top-level run whose
-figure lies nearest its target. Neither has been run with that test yet, so
-both stay recorded as survived.
+figure lies nearest its target. In the clean-clone CI runs of this release
+that test killed row 84 (the hit rate fell below 95%) and not row 93, so row
+84 is recorded as killed and row 93 as survived.
 
 Replacement order
 ~~~~~~~~~~~~~~~~~

@@ -90,15 +90,17 @@ proof (540 s in `make formal`) and of a mutant's test run (`MUTANT_TIMEOUT`,
 proof).
 
 `.ci/run` on a clean clone of this release with an empty HOME, on the 8-core
-machine with a synthesis of the whole design running beside it, took 22.1
-minutes (1,329 s) and ended with 242 passed, 0 failed. The proofs, lint and
-elaboration took 1.7 minutes, and the parallel build ended at minute 8.6.
-Coverage ended at minute 18.8, the mutant table at 19.3 (64 killed, 3 proved
-equivalent, the 2 waived rows surviving, 0 not run), `make test` at 21.8 and
-the sweeps at 22.2. The longest proof of `make formal` took 65 s, the longest
-harness run 237 s, the longest unit bench 789 s (`tb-ftq`) and the longest
-mutant row 251 s (the miter of row 33). The release before took 14.8 minutes on the same machine with
-nothing else running.
+machine with a synthesis of the whole design running beside it, took 28.4
+minutes (1,706 s) and ended with 255 passed, 0 failed. The proofs, lint and
+elaboration took 2.6 minutes, and the parallel build ended at minute 9.5.
+Coverage ended at minute 19.6, the mutant table at 26.7 (106 killed, 5 proved
+equivalent, 4 surviving: the 2 waived rows and the listed rows 93 and 115, 0
+not run), `make test` at 28.2 and the sweeps at 28.4. The longest proof of
+`make formal` took 132 s, the longest harness run 273 s in `make test` and 479 s in the sweeps, the longest unit bench 1,126 s
+(`tb-ftq`) and the longest mutant row 424 s (the miter of row 107). The run
+before it, on the same machine and with the seed 41 sweep line not yet listed,
+took 30.6 minutes and failed that line in three sweep builds. The release
+before took 22.1 minutes with a synthesis beside it.
 
 | command | what it does |
 | --- | --- |
@@ -152,8 +154,8 @@ high and no mispredict.
 | micro-ops per cycle, decoder path, RVC-dense fall-through loop in which 63 of 64 blocks end inside a 32-bit instruction | result only | 3.74 (3.76 sustained), 7,689 decoded blocks of 15 micro-ops in 30,817 cycles | `--elf obj/cases/rvc_straddle_decode.elf --seed 1 --ready 100` |
 | lookups replayed by a BTB or indirect-table write | result only | 2 in 150 cycles with such a write (uoc_half), 34 in 797 (calltree), where 232 further lookups read a bimodal or tagged row in the cycle of its write | same lines |
 | block-start traps, exception and interrupt redirects at offset 0 with training caught up | result only | 435, 463 and 448 of 480 traps (`trap_block_starts`), of which the next entry's training step wrote an array in 252, 257 and 265, and 59 of 97 redirects at offset 0 (`exception_interrupt_block_start`) | `--elf obj/cases/trap_block_starts.elf --seed 1 --ready 100 --resolve 2:12 --expect-block-start-traps 350` and the two lines after it, `--elf obj/cases/exception_interrupt_block_start.elf --seed 9 --ready 100 --resolve 2:12 --interrupts 40 --debug-halts 10 --expect-block-start-traps 40` |
-| line and branch coverage of the RTL | 90% | 98.0% of lines and 96.7% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
-| synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -4,688.1 ps, 2,110,691 cells, 401,948 um2, 174 macros, 151,661 flop bits. Before the FTQ training metadata and the micro-op cache line metadata moved into register files, -4,435.7 ps, 2,626,954 cells, 462,803 um2, 142 macros, 221,981 flop bits, and before the bimodal base and the tagged tables did, -4,791.7 ps, 2,733,503 cells, 490,048 um2, 176 macros, 238,378 flop bits. All three worst paths run from a register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into the decision stage's way-clear register | `make synth` |
+| line and branch coverage of the RTL | 90% | 98.1% of lines and 96.7% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
+| synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -4,688.1 ps, 2,110,691 cells, 401,948 um2, 174 macros, 151,661 flop bits, measured on the release before this one, whose micro-op cache build, training, I-cache install and decode changes it does not contain (the synthesis of this release had not finished when it was submitted). Before the FTQ training metadata and the micro-op cache line metadata moved into register files, -4,435.7 ps, 2,626,954 cells, 462,803 um2, 142 macros, 221,981 flop bits, and before the bimodal base and the tagged tables did, -4,791.7 ps, 2,733,503 cells, 490,048 um2, 176 macros, 238,378 flop bits. All three worst paths run from a register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into the decision stage's way-clear register | `make synth` |
 | synthesis before the micro-op cache and the tagged tables were merged | no negative slack | worst setup slack -340.3 ps (from `satp_i` through the ITLB match into the I-cache PLRU state), 1,053,512 cells, 171,343 um2, 32 macros | `make synth` of an earlier release |
 
 `make synth` also prints cells, area, flop bits and macros per unit. The
@@ -221,7 +223,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | mutant row 115 (reset value 1 of `stage_tail_q` in `nfe_decode`) survives | the flag is loaded with the first group after reset and reaches the outputs only through valid lanes, so the fault looks equivalent, but a miter of two copies of `nfe_decode` did not finish its induction in 12 minutes. Recorded as `survived`, see Drawing in "Mutation testing" |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | `--random 20000 --seed 41 --ready 70 --resolve 8:40 --expect-hit-latency 5`, the same run without the latency check in the sweeps, and `--random 5000 --seed 34 --resolve 1:6 --redirect-pairs 15` fail the harness's check of `arprot` bit 0 | a fill read issued 3 cycles after `priv_i` changed from U to M mode (cycles 38721 and 4831) carries bit 0 of the privilege before the change, while the harness accepts the old privilege for 2 cycles only. The specification does not say which privilege a read carries when its fill buffer was allocated before a privilege change, and this has not been decided. The first run passes its latency check up to that cycle |
-| mutant rows 84 and 93 of the micro-op cache build survive | both change only which lines stay resident (a clear of the victim's window in cycles without a line write, an ageing in every cycle of the write phase). Their test is now the harness on `sw/uoc_half.elf` with `--expect-hit-rate 95`, which has not been run on them. Rows 94, 98 and 106 are killed and rows 87 and 107 proved equivalent; see the mutation-testing document, section Line metadata and line fill |
+| mutant row 93 of the micro-op cache build survives | it ages a line in every cycle of the write phase, which changes only which lines stay resident. Its test, the harness on `sw/uoc_half.elf` with `--expect-hit-rate 95`, killed row 84 (a clear of the victim's window in cycles without a line write) in CI but not row 93. Rows 94, 98 and 106 are killed and rows 87 and 107 proved equivalent; see the mutation-testing document, section Line metadata and line fill |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
 
