@@ -104,20 +104,27 @@ model:
 clean:
 	rm -rf obj obj_* build build_* $(SW_ELFS)
 
-# synthesis and layout with OpenROAD-flow-scripts, outside CI
-ORFS_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD)/orfs) FLOW_VARIANT=$(or $(VARIANT),base)
+# synthesis and layout with OpenROAD-flow-scripts, outside CI; UNIT=<module> takes that unit
+# alone from its partition top in syn/units, in a flow variant of its own
+SYNTH_TOP = $(if $(UNIT),$(UNIT)_part,nfe_top)
+SYNTH_SDC = $(if $(UNIT),syn/unit.sdc,syn/constraint.sdc)
+SYNTH_VARIANT = $(if $(UNIT),$(UNIT)$(if $(VARIANT),_$(VARIANT)),$(or $(VARIANT),base))
 
-ORFS_REPORTS = $(BUILD)/orfs/reports/asap7/natchez_fe/$(or $(VARIANT),base)
-ORFS_RESULTS = $(BUILD)/orfs/results/asap7/natchez_fe/$(or $(VARIANT),base)
+ORFS_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD)/orfs) \
+  FLOW_VARIANT=$(SYNTH_VARIANT) $(if $(UNIT),NFE_UNIT=$(UNIT))
+
+ORFS_REPORTS = $(BUILD)/orfs/reports/asap7/natchez_fe/$(SYNTH_VARIANT)
+ORFS_RESULTS = $(BUILD)/orfs/results/asap7/natchez_fe/$(SYNTH_VARIANT)
 
 # yosys-abc hangs with TERM unset or dumb and a long TMPDIR
 synth:
 	TERM=xterm TMPDIR=/tmp $(ORFS_MAKE) synth
 	rm -f $(ORFS_REPORTS)/synth_wc_paths.txt
-	NFE_LIBS="$$($(ORFS_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" NFE_SDC=syn/constraint.sdc \
-	  NFE_NETLIST=$(ORFS_RESULTS)/1_2_yosys.v NFE_TIMING=$(ORFS_REPORTS)/synth_wc_paths.txt \
+	NFE_LIBS="$$($(ORFS_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" NFE_SDC=$(SYNTH_SDC) \
+	  NFE_ROOT=$(CURDIR) NFE_TOP=$(SYNTH_TOP) NFE_NETLIST=$(ORFS_RESULTS)/1_2_yosys.v \
+	  NFE_TIMING=$(ORFS_REPORTS)/synth_wc_paths.txt \
 	  TMPDIR=/tmp sta -no_init -no_splash -exit syn/sta.tcl > $(ORFS_REPORTS)/synth_sta.log
-	syn/report.py $(ORFS_REPORTS)/synth_stat.txt $(ORFS_REPORTS)/synth_wc_paths.txt
+	syn/report.py $(ORFS_REPORTS)/synth_stat.txt $(ORFS_REPORTS)/synth_wc_paths.txt $(SYNTH_TOP)
 
 pnr:
 	TERM=xterm TMPDIR=/tmp $(ORFS_MAKE)

@@ -796,3 +796,11 @@ align                                                 5
 decode                                                6 and 7
 queue head                                            8
 ===================================================== ===============================================
+
+Every unit is also timed on its own (``make synth UNIT=<module>``), under a
+rule for the signals between units. Such a signal may take 40% of the cycle
+(1,000 ps) in the unit that drives it, from a flop or macro output to the
+output port, and 60% (1,500 ps) in the unit that receives it, from the input
+port to a flop or macro pin, so no unit has a combinational path from an input
+port to an output port. An exception is listed with its path and both budgets
+in ``syn/units/<module>.sdc``, which sets the delays of its ports.

@@ -9,6 +9,13 @@ export VERILOG_FILES = $(shell cd $(NFE_ROOT) && awk '$$1 == "-f" { while ((getl
 export VERILOG_DEFINES = -D NFE_ASAP7_MACROS
 export SDC_FILE = $(NFE_ROOT)/syn/constraint.sdc
 
+# one unit alone, from its partition top
+ifneq ($(NFE_UNIT),)
+export DESIGN_NAME = $(NFE_UNIT)_part
+export VERILOG_FILES += $(NFE_ROOT)/syn/units/$(NFE_UNIT)_part.sv
+export SDC_FILE = $(NFE_ROOT)/syn/unit.sdc
+endif
+
 export SYNTH_HDL_FRONTEND = slang
 # drops only yosys's generic abc pass, the flow still maps every module with abc
 export SYNTH_ARGS = -noabc

@@ -1,0 +1,120 @@
+module nfe_uoc_stream_part
+  import nfe_pkg::*;
+  import nfe_uoc_pkg::*;
+#(
+    parameter  int unsigned SETS  = nfe_pkg::UOC_SETS,
+    parameter  int unsigned WAYS  = UOC_WAYS,
+    localparam int unsigned SET_W = $clog2(SETS)
+) (
+    input logic clk_i,
+    input logic rst_i,
+
+    // redirect
+    input logic redirect_valid_i,
+    input redirect_cause_e redirect_cause_i,
+    input ftq_idx_t redirect_ftq_idx_i,
+    input logic [OFF_W-1:0] redirect_offset_i,
+    input vaddr_t redirect_target_i,
+    input logic redirect_target_wide_i,
+    input logic [PC_W-1:VA_W] redirect_target_high_i,
+    input logic redirect_flush_all_i,
+    input logic redirect_inclusive_i,
+    input br_kind_e redirect_kind_i,
+    input logic redirect_taken_i,
+    input logic redirect_rvc_i,
+    input vaddr_t redirect_br_target_i,
+    input logic [PC_W-1:0] redirect_sfence_vaddr_i,
+    input logic [ASID_W-1:0] redirect_sfence_asid_i,
+    input logic redirect_sfence_rs1_zero_i,
+    input logic redirect_sfence_rs2_zero_i,
+    input logic redirect_halted_i,
+
+    input logic keep_i,
+
+    // block taken from the decision this cycle
+    input logic load_i,
+    input ftq_idx_t load_idx_i,
+    input vaddr_t load_start_i,
+    input logic load_taken_i,
+    input vaddr_t load_target_i,
+    input logic [BLOCK_UOP_W-1:0] load_count_i,
+    input uoc_pick_t [BLOCK_UOPS-1:0] load_pick_i,
+    input logic [1:0][SET_W-1:0] load_set_i,
+    input logic [1:0][WAYS-1:0] load_ways_i,
+
+    // macro outputs, held while a block is in this stage
+    input uoc_line_t [1:0][WAYS-1:0] rdata_i,
+
+    // streamed writes
+    output logic stream_valid_o,
+    input logic stream_ready_i,
+    output logic [UOPQ_IN_W-1:0] stream_uop_v_o,
+    output uop_t [UOPQ_IN_W-1:0] stream_uop_o,
+    output ftq_idx_t stream_ftq_idx_o,
+    output logic stream_block_end_o,
+
+    output logic busy_o,
+    output logic done_o,
+    output logic load_done_o,
+    output logic [1:0][SET_W-1:0] set_o,
+    output logic [1:0][WAYS-1:0] ways_o
+);
+
+  nfe_redirect_if u_redirect_if ();
+  nfe_uop_wr_if u_stream_if ();
+
+  // redirect
+  assign u_redirect_if.valid = redirect_valid_i;
+  assign u_redirect_if.cause = redirect_cause_i;
+  assign u_redirect_if.ftq_idx = redirect_ftq_idx_i;
+  assign u_redirect_if.offset = redirect_offset_i;
+  assign u_redirect_if.target = redirect_target_i;
+  assign u_redirect_if.target_wide = redirect_target_wide_i;
+  assign u_redirect_if.target_high = redirect_target_high_i;
+  assign u_redirect_if.flush_all = redirect_flush_all_i;
+  assign u_redirect_if.inclusive = redirect_inclusive_i;
+  assign u_redirect_if.kind = redirect_kind_i;
+  assign u_redirect_if.taken = redirect_taken_i;
+  assign u_redirect_if.rvc = redirect_rvc_i;
+  assign u_redirect_if.br_target = redirect_br_target_i;
+  assign u_redirect_if.sfence_vaddr = redirect_sfence_vaddr_i;
+  assign u_redirect_if.sfence_asid = redirect_sfence_asid_i;
+  assign u_redirect_if.sfence_rs1_zero = redirect_sfence_rs1_zero_i;
+  assign u_redirect_if.sfence_rs2_zero = redirect_sfence_rs2_zero_i;
+  assign u_redirect_if.halted = redirect_halted_i;
+
+  // streamed writes
+  assign stream_valid_o = u_stream_if.valid;
+  assign u_stream_if.ready = stream_ready_i;
+  assign stream_uop_v_o = u_stream_if.uop_v;
+  assign stream_uop_o = u_stream_if.uop;
+  assign stream_ftq_idx_o = u_stream_if.ftq_idx;
+  assign stream_block_end_o = u_stream_if.block_end;
+
+  nfe_uoc_stream #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_stream (
+      .clk_i(clk_i),
+      .rst_i(rst_i),
+      .redirect(u_redirect_if.unit),
+      .keep_i(keep_i),
+      .load_i(load_i),
+      .load_idx_i(load_idx_i),
+      .load_start_i(load_start_i),
+      .load_taken_i(load_taken_i),
+      .load_target_i(load_target_i),
+      .load_count_i(load_count_i),
+      .load_pick_i(load_pick_i),
+      .load_set_i(load_set_i),
+      .load_ways_i(load_ways_i),
+      .rdata_i(rdata_i),
+      .stream(u_stream_if.producer),
+      .busy_o(busy_o),
+      .done_o(done_o),
+      .load_done_o(load_done_o),
+      .set_o(set_o),
+      .ways_o(ways_o)
+  );
+
+endmodule
