@@ -22,8 +22,8 @@ proc unit_of {pin} {
   return [lindex [split $name "/."] 0]
 }
 
-# endpoint groups, so that register paths are listed apart from the port paths; macros and
-# anything else stay in the group of the clock
+# endpoint groups, so that the paths between registers and macros are listed apart from the
+# port paths; a path outside them stays in the group of its clock
 set inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_i}]]
 group_path -name reg2reg -from [all_registers] -to [all_registers]
 group_path -name in2reg -from $inputs -to [all_registers]

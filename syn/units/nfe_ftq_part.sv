@@ -56,12 +56,12 @@ module nfe_ftq_part
     output pred_t fetch_pf_pred_o,
     input logic fetch_pf_take_i,
 
-    // ftq read by the i-cache
+    // entry read by the i-cache
     input ftq_idx_t rd_icache_idx_i,
     output vaddr_t rd_icache_start_o,
     output pred_t rd_icache_pred_o,
 
-    // ftq read by align
+    // entry read by align
     input ftq_idx_t rd_align_idx_i,
     output vaddr_t rd_align_start_o,
     output pred_t rd_align_pred_o,
@@ -133,12 +133,12 @@ module nfe_ftq_part
   assign fetch_pf_pred_o = u_fetch_if.pf_pred;
   assign u_fetch_if.pf_take = fetch_pf_take_i;
 
-  // ftq read by the i-cache
+  // entry read by the i-cache
   assign u_rd_icache_if.idx = rd_icache_idx_i;
   assign rd_icache_start_o = u_rd_icache_if.start;
   assign rd_icache_pred_o = u_rd_icache_if.pred;
 
-  // ftq read by align
+  // entry read by align
   assign u_rd_align_if.idx = rd_align_idx_i;
   assign rd_align_start_o = u_rd_align_if.start;
   assign rd_align_pred_o = u_rd_align_if.pred;
