@@ -268,9 +268,9 @@ a protocol error, which the bound checker of ``nfe_ftq`` reports.
 AXI4 read master
 ~~~~~~~~~~~~~~~~
 
-===================== ===== ==============================================
+===================== ===== =======================================================================================
 port                  width meaning
-===================== ===== ==============================================
+===================== ===== =======================================================================================
 ``m_axi_arvalid_o``   1     read address valid
 ``m_axi_arready_i``   1     read address ready
 ``m_axi_araddr_o``    40    line address, 64-byte aligned
@@ -278,7 +278,7 @@ port                  width meaning
 ``m_axi_arlen_o``     8     always 3 (four beats)
 ``m_axi_arsize_o``    3     always 4 (16 bytes)
 ``m_axi_arburst_o``   2     always 1 (INCR)
-``m_axi_arprot_o``    3     bit 2 set (instruction), bit 1 set (non-secure), bit 0 set above U mode
+``m_axi_arprot_o``    3     bit 2 set (instruction), bit 1 set (non-secure), bit 0 set when the allocating lookup was above U mode
 ``m_axi_arcache_o``   4     always 4'b1111
 ``m_axi_rvalid_i``    1     read data valid
 ``m_axi_rready_o``    1     read data ready
@@ -286,7 +286,7 @@ port                  width meaning
 ``m_axi_rid_i``       3     fill buffer index
 ``m_axi_rresp_i``     2     0 OKAY, 2 SLVERR, 3 DECERR
 ``m_axi_rlast_i``     1     fourth beat
-===================== ===== ==============================================
+===================== ===== =======================================================================================
 
 Every read is one line of four beats. At most eight reads are outstanding, one
 per ID, and an ID is not reused before the beat with ``m_axi_rlast_i`` of its
@@ -306,6 +306,15 @@ beat of the discarded read. A read whose address is accepted in the cycle in
 which the FENCE.I redirect is presented counts as issued before it. When both
 lines of a line-crossing block miss, both reads are requested in the same cycle
 if two fill buffers are free.
+
+A fill buffer is allocated by a lookup, which is either a demand fetch that
+misses or a prefetch probe, and a lookup that finds its line in a busy buffer
+waits for that buffer and allocates none. Bit 0 of ``m_axi_arprot_o`` gives the
+privilege of the allocating lookup, also when ``priv_i`` has changed before the
+read is issued. A lookup has the privilege of its block. A block written by s0
+after the redirect of an xRET or a trap has the privilege that ``priv_i`` holds
+when that redirect is registered, and a block that the redirect flushes may
+have the privilege from before or after the change.
 
 An installed line stays valid until a later fill of its set replaces it, a
 parity error invalidates it, or a FENCE.I or reset clears the cache. Every hit
@@ -878,7 +887,14 @@ signal                         meaning in the cycle it is high
 ``u_uoc_align_if.dec_pop``     the fetch path takes block ``dec_ftq_idx``, streamed by the
                                micro-op cache when ``dec_hit`` is high and decoded otherwise
 ``u_uoc_wr_if.valid``          with ``u_uoc_wr_if.ready``, streamed micro-ops enter the queue
+``u_icache_fill_if.alloc[i]``  fill buffer i (AXI ID i) is allocated by a lookup of block
+                               ``alloc_ftq_idx[i]``, a demand fetch miss or a prefetch probe
 ============================== =================================================================
+
+``u_icache_fill_if`` carries the allocations of the eight fill buffers of the
+I-cache, up to one per buffer in a cycle, so that the privilege of each read
+can be traced to the block whose lookup allocated it. ``alloc_ftq_idx`` is an
+array of eight FTQ indices.
 
 ``s0_snap`` is the snapshot of the written block, so the first block written
 after a redirect shows the repaired return stack and history. ``s0_ghist`` is
@@ -952,6 +968,8 @@ SFENCE.VMA and a walk in flight                 the walk completes and is not in
 redirect in the cycle a fill returns            the fill is installed, the flushed fetch does not use it
 two fetches of one line                         one read, both wait for it
 prefetch and demand fetch of one line           one read, the demand fetch waits for the prefetch fill
+xRET or trap that changes ``priv_i`` and a      the read carries the privilege of the lookup that allocated
+fill buffer allocated before it                 the buffer, also when it is issued after the change
 commit and redirect in one cycle                commits are handled first, then the redirect
 I-cache line report and a UOC lookup whose      the block misses in the micro-op cache and is decoded, and it is
 block reads that line                           not built

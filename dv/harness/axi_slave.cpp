@@ -8,7 +8,6 @@ namespace {
 constexpr uint64_t kHoldCycles = 40;
 constexpr uint64_t kIcacheSets = 64;
 constexpr size_t kIcacheWays = 8;
-constexpr uint64_t kPrivSlack = 2;
 constexpr unsigned kProtPrivileged = 1;
 constexpr unsigned kPageBits = 12;
 
@@ -46,9 +45,12 @@ void AxiSlave::reset() {
   timed_now_ = false;
   presented_ = -1;
   ar_pending_ = false;
+  across_change_ = false;
   arready_ = false;
-  priv_ = priv_before_ = 3;
-  priv_changed_ = 0;
+  priv_ = 3;
+  hold_until_ = 0;
+  check_ = Check();
+  fill_watch_reset(0);
 }
 
 void AxiSlave::set_error_budget(unsigned lines, const std::set<uint64_t> &executed_lines) {
@@ -57,7 +59,7 @@ void AxiSlave::set_error_budget(unsigned lines, const std::set<uint64_t> &execut
 }
 
 void AxiSlave::drive(Ports &ports, uint64_t cycle) {
-  arready_ = (rng_() % 100) < 75;
+  arready_ = (rng_() % 100) < arready_percent_ && cycle >= hold_until_;
   ports.arready = arready_;
 
   // a beat stays on the bus until it is taken
@@ -105,7 +107,31 @@ void AxiSlave::align_with_redirect(Ports &ports, uint64_t cycle) {
 }
 
 std::string AxiSlave::observe(const Ports &ports, uint64_t cycle) {
-  char text[200];
+  char text[400];
+
+  // the read first presented last cycle, now that the observation points of that cycle are in
+  if (check_.valid) {
+    check_.valid = false;
+    std::string why;
+    unsigned privileges = fill_watch_privileges(check_.id, check_.address, check_.cycle, why);
+    bool privileged = check_.prot & kProtPrivileged;
+    bool allowed = privileged ? (privileges & ~1u) != 0 : (privileges & 1u) != 0;
+    if (!allowed) {
+      std::snprintf(text, sizeof text,
+                    "AXI read 0x%llx id %u presented in cycle %llu with arprot %u, but its allocating lookup had "
+                    "%s (%s)",
+                    (unsigned long long)check_.address, check_.id, (unsigned long long)check_.cycle, check_.prot,
+                    privileges == 0 ? "no known privilege" : privileged ? "U mode only" : "M or S mode only",
+                    why.c_str());
+      return text;
+    }
+    bool either = (privileges & 1u) && (privileges & ~1u);
+    if (verbose_ && (either || privileged != (check_.priv != 0)))
+      std::printf("cycle %llu AXI read 0x%llx id %u arprot %u with priv_i %u, allocating lookup %s: %s\n",
+                  (unsigned long long)check_.cycle, (unsigned long long)check_.address, check_.id, check_.prot,
+                  check_.priv, either ? "in U or above" : privileged ? "above U" : "in U", why.c_str());
+  }
+  fill_watch_context(cycle, ports.priv, ports.satp, memory_);
 
   // a line returned with a redirect is installed, so it is not read again before it can have left the cache
   bool fence_now = ports.redirect_valid && ports.redirect_cause == RD_FENCE_I;
@@ -145,6 +171,7 @@ std::string AxiSlave::observe(const Ports &ports, uint64_t cycle) {
 
   if (ports.rvalid && ports.rready && presented_ >= 0) {
     Read &read = outstanding_[size_t(presented_)];
+    if (read.beat == 3) fill_watch_last_beat(read.id, cycle);
     read.beat++;
     if (read.beat == 4) outstanding_.erase(outstanding_.begin() + presented_);
     presented_ = -1;
@@ -152,11 +179,10 @@ std::string AxiSlave::observe(const Ports &ports, uint64_t cycle) {
 
   if (!ports.rready) return "AXI rready low out of reset";
 
-  // privilege in force, and the one before it for reads of blocks flushed by the redirect that changed it
   if (ports.priv != priv_) {
-    priv_before_ = priv_;
     priv_ = ports.priv;
-    priv_changed_ = cycle;
+    if (ar_pending_) across_change_ = true;
+    if (hold_after_priv_) hold_until_ = cycle + 1 + hold_after_priv_;
   }
 
   if (ar_pending_ && (!ports.arvalid || ports.araddr != ar_address_ || ports.arid != ar_id_ ||
@@ -170,17 +196,13 @@ std::string AxiSlave::observe(const Ports &ports, uint64_t cycle) {
   if (!ports.arvalid) return "";
 
   if (first_cycle) {
-    bool privileged = ports.arprot & kProtPrivileged;
-    bool expected = priv_ != 0;
-    bool before = priv_before_ != 0;
-    if (privileged != expected && !(privileged == before && cycle <= priv_changed_ + kPrivSlack)) {
-      std::snprintf(text, sizeof text,
-                    "AXI read 0x%llx arprot %u, bit 0 must be %d with priv_i %u (%u before cycle %llu)",
-                    (unsigned long long)ports.araddr, ports.arprot, expected, priv_, priv_before_,
-                    (unsigned long long)priv_changed_);
-      return text;
-    }
-    if (!priv_) user_reads_++;
+    check_.valid = true;
+    check_.id = ports.arid;
+    check_.address = ports.araddr;
+    check_.prot = ports.arprot;
+    check_.cycle = cycle;
+    check_.priv = priv_;
+    if (!(ports.arprot & kProtPrivileged)) user_reads_++;
   }
 
   if (ports.araddr % kLineBytes || ports.arlen != 3 || ports.arsize != 4 || ports.arburst != 1 ||
@@ -210,6 +232,9 @@ std::string AxiSlave::observe(const Ports &ports, uint64_t cycle) {
       return text;
     }
   }
+
+  if (across_change_) reads_across_change_++;
+  across_change_ = false;
 
   Read read;
   read.id = ports.arid;
@@ -282,6 +307,7 @@ std::string L2Tlb::observe(const Ports &ports, uint64_t cycle) {
   }
   if (asid) asid_walks_++;
   result_ = sv39_walk(memory_, ports.satp, ports.tlb_req_vpn);
+  fill_watch_walk(ports.tlb_req_vpn, result_);
   busy_ = true;
   done_cycle_ = cycle + 1 + rng_() % 10;
   walks_++;

@@ -355,6 +355,7 @@ extern "C" void nfe_event_dpi_sample(unsigned int ftq_depth, svBit reset, svBit 
     if (start != state.start_of.end()) state.start_hit[start->second] = dec_hit;
   }
   if (!reset && s0_wr && !s1_override) state.start_of[s0_idx] = s0_start;
+  fill_watch_blocks(reset, s0_wr, s0_idx, s0_start, s1_override, redirect_valid, dec_pop, dec_idx);
 }
 
 // the block after a delivered fault micro-op, when it is already in the FTQ and its start was streamed last time

@@ -128,6 +128,9 @@ struct Options {
   unsigned late_mispredict = 0;
   uint64_t expect_tage_decrements = 0;
   uint64_t expect_held_hits = 0;
+  unsigned ar_hold_after_priv = 0;
+  unsigned arready_percent = 75;
+  uint64_t expect_reads_across_change = 0;
   bool quiet = false;
   std::string work_dir;
 };
@@ -208,6 +211,11 @@ class AxiSlave {
   uint64_t timed_returns() const { return timed_returns_; }
   uint64_t reads() const { return reads_; }
   uint64_t user_reads() const { return user_reads_; }
+  uint64_t reads_across_change() const { return reads_across_change_; }
+  // arready low for this many cycles after each change of priv_i
+  void hold_after_privilege_change(unsigned cycles) { hold_after_priv_ = cycles; }
+  void set_verbose(bool on) { verbose_ = on; }
+  void set_arready_percent(unsigned percent) { arready_percent_ = percent; }
   uint64_t error_lines() const { return error_set_.size(); }
   // a parity error invalidated a line of this set, tag as read from the flops
   void parity_drop(unsigned set, uint64_t tag, bool tag_flipped);
@@ -233,8 +241,24 @@ class AxiSlave {
   uint64_t ar_address_ = 0;
   unsigned ar_id_ = 0;
   unsigned ar_prot_ = 0;
-  unsigned priv_ = 3, priv_before_ = 3;
-  uint64_t priv_changed_ = 0;
+  unsigned priv_ = 3;
+  unsigned hold_after_priv_ = 0;
+  unsigned arready_percent_ = 75;
+  uint64_t hold_until_ = 0;
+  bool across_change_ = false;
+  uint64_t reads_across_change_ = 0;
+
+  // a read's privilege is checked once the allocations of its first cycle are seen
+  struct Check {
+    bool valid = false;
+    unsigned id = 0;
+    uint64_t address = 0;
+    unsigned prot = 0;
+    uint64_t cycle = 0;
+    unsigned priv = 3;
+  };
+  Check check_;
+  bool verbose_ = true;
   bool arready_ = false;
   unsigned error_budget_ = 0;
   std::set<uint64_t> executed_lines_;
@@ -250,6 +274,17 @@ class AxiSlave {
   uint64_t timed_returns_ = 0;
   std::vector<Timed> timed_;
 };
+
+// blocks and fill allocations from the observation points, for the privilege of each read
+void fill_watch_reset(uint64_t cycle);
+void fill_watch_context(uint64_t cycle, unsigned priv, uint64_t satp, const Memory &memory);
+void fill_watch_blocks(bool reset, bool s0_wr, unsigned s0_idx, uint64_t s0_start, bool s1_override,
+                       bool redirect_valid, bool dec_pop, unsigned dec_idx);
+void fill_watch_last_beat(unsigned id, uint64_t cycle);
+void fill_watch_walk(uint64_t vpn, const WalkResult &result);
+unsigned fill_watch_privileges(unsigned id, uint64_t line, uint64_t cycle, std::string &why);
+bool fill_watch_observed();
+void fill_watch_counts(uint64_t &checked, uint64_t &either);
 
 // parity drops reported by the I-cache flip module
 void axi_parity_drop(unsigned set, uint64_t tag, bool tag_flipped);

@@ -7,7 +7,10 @@ HARNESS_JOBS ?= 8
 HARNESS_DIR := dv/harness
 HARNESS_CPP := $(wildcard $(HARNESS_DIR)/*.cpp)
 HARNESS_HDR := $(wildcard $(HARNESS_DIR)/*.h)
-HARNESS_SV := $(wildcard $(HARNESS_DIR)/*.sv)
+# the fill allocation monitor is built only when the top declares u_icache_fill_if, and without it
+# the harness bounds each allocation by the blocks of its line
+HARNESS_FILL_IF := $(shell grep -l 'u_icache_fill_if' rtl/top/nfe_top.sv 2>/dev/null)
+HARNESS_SV := $(filter-out $(if $(HARNESS_FILL_IF),,$(HARNESS_DIR)/nfe_fill_monitor.sv),$(wildcard $(HARNESS_DIR)/*.sv))
 HARNESS_RTL_F ?= rtl/nfe.f
 HARNESS_CHECKERS_F := $(wildcard dv/checkers.f)
 HARNESS_RTL_DEPS := $(wildcard rtl/*.f rtl/*/*.sv dv/checkers.f dv/checkers/*.sv)

@@ -44,7 +44,8 @@ void usage() {
                "                   [--fill-at-redirect] [--uoc-parity-flips N] [--expect-delivery UOPS]\n"
                "                   [--expect-hit-rate PERCENT] [--expect-hit-latency CYCLES]\n"
                "                   [--expect-block-start-traps N] [--redirect-pairs N] [--late-mispredict CYCLES]\n"
-               "                   [--expect-tage-decrements N] [--expect-held-hits N]\n");
+               "                   [--expect-tage-decrements N] [--expect-held-hits N] [--ar-hold-after-priv C]\n"
+               "                   [--arready P] [--expect-reads-across-change N]\n");
 }
 
 bool parse_options(int argc, char **argv, Options &options) {
@@ -100,6 +101,12 @@ bool parse_options(int argc, char **argv, Options &options) {
       options.expect_tage_decrements = number;
     else if (name == "--expect-held-hits" && numeric)
       options.expect_held_hits = number;
+    else if (name == "--arready" && numeric && number >= 1 && number <= 100)
+      options.arready_percent = unsigned(number);
+    else if (name == "--ar-hold-after-priv" && numeric)
+      options.ar_hold_after_priv = unsigned(number);
+    else if (name == "--expect-reads-across-change" && numeric)
+      options.expect_reads_across_change = number;
     else if (name == "--upc-target")
       options.upc_target = std::strtod(value.c_str(), nullptr);
     else if (name == "--resolve") {
@@ -243,6 +250,9 @@ int main(int argc, char **argv) {
   Backend backend(options, log, boot, memory, rng, stats);
   if (options.axi_errors) axi.set_error_budget(options.axi_errors, executed_lines(memory, log));
   axi.hold_last_beats(options.fill_at_redirect);
+  axi.hold_after_privilege_change(options.ar_hold_after_priv);
+  axi.set_verbose(!options.quiet);
+  axi.set_arready_percent(options.arready_percent);
 
   std::vector<ResetWindow> resets;
   resets.push_back({0, kInitialReset});
@@ -517,6 +527,19 @@ int main(int argc, char **argv) {
               (unsigned long long)axi.error_lines(), (unsigned long long)tlb.walks(),
               (unsigned long long)tlb.asid_walks(), (unsigned long long)stats.fault_uops,
               (unsigned long long)stats.fetch_fault_uops);
+  uint64_t privilege_checks = 0, either_privilege = 0;
+  fill_watch_counts(privilege_checks, either_privilege);
+  std::printf("  arprot bit 0 checked on %llu reads against the lookup that allocated the buffer, %s, either "
+              "privilege allowed on %llu; %llu reads presented before a change of priv_i and accepted after it\n",
+              (unsigned long long)privilege_checks,
+              fill_watch_observed() ? "observed at u_icache_fill_if"
+                                    : "bounded by the blocks of the line fetched since the buffer's last beat",
+              (unsigned long long)either_privilege, (unsigned long long)axi.reads_across_change());
+  if (options.expect_reads_across_change && failure.empty() &&
+      axi.reads_across_change() < options.expect_reads_across_change)
+    failure = "reads presented before a change of priv_i and accepted after it " +
+              std::to_string(axi.reads_across_change()) + ", expected at least " +
+              std::to_string(options.expect_reads_across_change);
   events_report(stdout);
   if (pred_model_stats) pred_model_stats(stdout);
   if (options.fill_at_redirect) {
