@@ -268,9 +268,9 @@ a protocol error, which the bound checker of ``nfe_ftq`` reports.
 AXI4 read master
 ~~~~~~~~~~~~~~~~
 
-===================== ===== =======================================================================================
+===================== ===== ==============================================
 port                  width meaning
-===================== ===== =======================================================================================
+===================== ===== ==============================================
 ``m_axi_arvalid_o``   1     read address valid
 ``m_axi_arready_i``   1     read address ready
 ``m_axi_araddr_o``    40    line address, 64-byte aligned
@@ -286,7 +286,7 @@ port                  width meaning
 ``m_axi_rid_i``       3     fill buffer index
 ``m_axi_rresp_i``     2     0 OKAY, 2 SLVERR, 3 DECERR
 ``m_axi_rlast_i``     1     fourth beat
-===================== ===== =======================================================================================
+===================== ===== ==============================================
 
 Every read is one line of four beats. At most eight reads are outstanding, one
 per ID, and an ID is not reused before the beat with ``m_axi_rlast_i`` of its
