@@ -186,7 +186,7 @@ bind nfe_ctrl nfe_ctrl_chk u_ctrl_chk (
     .redirect_flush_all(redirect.flush_all),
     .redirect_halted(redirect.halted),
     .tr_valid(ftq.tr_valid),
-    .tr_take(ftq.tr_take),
+    .tr_take(ftq.tr_take && ftq.tr_valid),
     .tr_start(ftq.tr_entry.start),
     .tr_hit(ftq.tr_entry.pred.btb_hit),
     .tr_hit_entry(ftq.tr_entry.meta.entry),

@@ -283,7 +283,7 @@ bind nfe_ftq nfe_ftq_chk #(
     .cm_idx(ctrl.cm_idx),
     .cm_last(ctrl.cm_last),
     .tr_valid(ctrl.tr_valid),
-    .tr_take(ctrl.tr_take),
+    .tr_take(ctrl.tr_take && ctrl.tr_valid),
     .s1_wr(bpu.s1_wr),
     .s1_idx(bpu.s1_idx),
     .meta_re(u_meta.re_i),

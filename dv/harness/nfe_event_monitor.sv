@@ -56,8 +56,9 @@ module nfe_event_monitor
   // values of the cycle that ends at this edge
   always @(posedge clk_i) begin
     nfe_event_dpi_sample(FTQ_DEPTH, rst_i, bpu_ftq.s0_wr, 32'(bpu_ftq.s0_idx), 64'(bpu_ftq.s0_start),
-                         bpu_ftq.s1_override,
-                         redirect.valid, 32'(redirect.cause), 32'(redirect.ftq_idx), ftq_ctrl.tr_take,
+                         bpu_ftq.s1_override && !redirect.valid,
+                         redirect.valid, 32'(redirect.cause), 32'(redirect.ftq_idx),
+                         ftq_ctrl.tr_take && ftq_ctrl.tr_valid,
                          32'(ftq_ctrl.tr_idx), uoc_present, dec_pop, 32'(dec_idx), dec_hit, uoc_wr.valid,
                          uoc_wr.ready, 32'($countones(uoc_wr.uop_v)), 32'(write_banks));
   end

@@ -243,7 +243,8 @@ module nfe_pred_monitor
       nfe_pred_dpi_reset(64'(boot_addr_i[VA_W-1:0]));
     end else begin
       // s0 write, override and FTQ full, for the bubble measure
-      nfe_pred_dpi_pipe_state(cycle, bpu_ftq.s0_wr, bpu_ftq.s1_override, bpu_ftq.full);
+      nfe_pred_dpi_pipe_state(cycle, bpu_ftq.s0_wr, bpu_ftq.s1_override && !redirect.valid,
+                              bpu_ftq.full);
 
       // commit port, ignored in the first cycle after reset
       if (!rst_q) begin
@@ -262,7 +263,7 @@ module nfe_pred_monitor
       end
 
       // final prediction
-      if (bpu_ftq.s1_wr) begin
+      if (bpu_ftq.s1_wr && !redirect.valid) begin
         nfe_pred_dpi_s1_tage(32'(s1_pred.hist_cnt), s1_pred.hist_taken, s1_tage_word[0], s1_tage_word[1],
                              s1_tage_word[2], s1_tage_word[3], s1_tage_word[4], s1_tage_word[5],
                              s1_tage_word[6], s1_tage_word[7], 32'(s1_meta.ind.idx), 32'(s1_meta.ind.tag),
@@ -287,11 +288,11 @@ module nfe_pred_monitor
                              s0_fold_word[2], s0_fold_word[3], s0_fold_word[4], s0_fold_word[5],
                              s0_fold_word[6], s0_fold_word[7], 32'(s0_snap.hist.ind_fold), s0_drop_word);
         nfe_pred_dpi_s0(cycle, 32'(bpu_ftq.s0_idx), 64'(bpu_ftq.s0_start), 32'(s0_snap.ras_ptr),
-                        64'(s0_snap.ras_top), bpu_ftq.s1_override);
+                        64'(s0_snap.ras_top), bpu_ftq.s1_override && !redirect.valid);
       end
 
       // training step and array writes
-      if (ftq_ctrl.tr_take) begin
+      if (ftq_ctrl.tr_take && ftq_ctrl.tr_valid) begin
         nfe_pred_dpi_train(cycle, 32'(ftq_ctrl.tr_idx), 64'(tr_entry.start));
       end
       if (train.btb_we) begin

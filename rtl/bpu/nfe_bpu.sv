@@ -79,7 +79,6 @@ module nfe_bpu #(
   vaddr_t s0_next;
 
   // s1 signals
-  logic s1_live;
   logic btb_hit;
   logic [BANK_W-1:0] btb_way;
   logic [BTB_WAYS-1:0] btb_set_valid;
@@ -108,6 +107,7 @@ module nfe_bpu #(
   logic [HIST_CNT_W-1:0] final_hist_cnt;
   logic final_hist_taken;
   logic hist_differs;
+  logic s1_differs;
   logic s1_override;
 
   logic ras_push;
@@ -410,8 +410,10 @@ module nfe_bpu #(
     end
   end
 
-  assign s1_live = s1_valid_q && !redirect.valid;
-  assign s1_override = s1_live && ((final_next != s0_start_q) || hist_differs);
+  // the ports to the FTQ and nfe_ctrl leave the redirect out, since both drop s1 under a redirect
+  // themselves, and the return stack lets a repair win over a push or pop
+  assign s1_differs = s1_valid_q && ((final_next != s0_start_q) || hist_differs);
+  assign s1_override = s1_differs && !redirect.valid;
 
   always_comb begin
     ftq.s1_pred = '0;
@@ -447,14 +449,15 @@ module nfe_bpu #(
     end
   end
 
-  assign ftq.s1_wr = s1_live;
+  assign ftq.s1_wr = s1_valid_q;
   assign ftq.s1_idx = s1_q.idx;
-  assign ftq.s1_override = s1_override;
-  assign ev_override_o = s1_override;
+  assign ftq.s1_override = s1_differs;
+  assign ev_override_o = s1_differs;
 
   // return stack update by the final prediction
-  assign ras_push = s1_live && final_taken && ((final_kind == BR_CALL) || (final_kind == BR_ICALL));
-  assign ras_pop = s1_live && final_taken && (final_kind == BR_RET);
+  assign ras_push = s1_valid_q && final_taken &&
+      ((final_kind == BR_CALL) || (final_kind == BR_ICALL));
+  assign ras_pop = s1_valid_q && final_taken && (final_kind == BR_RET);
   assign ras_push_addr = step_addr[(OFF_W+1)'(final_end)+1'b1];
 
   // repair of the named instruction

@@ -157,16 +157,19 @@ module nfe_ctrl
   // training, one entry per cycle unless held for the first lookup after a redirect
   logic train_launch;
   logic train_held;
+  logic train_take;
 
+  // the FTQ qualifies the take with its own valid, so the take leaves from the hold flop alone
   assign train_launch = redirect.valid && (redirect.cause != CAUSE_DEBUG_HALT);
-  assign ftq.tr_take  = ftq.tr_valid && !train_held;
+  assign ftq.tr_take  = !train_held;
+  assign train_take   = ftq.tr_valid && !train_held;
 
   nfe_ctrl_train #(
       .TAGE_TABLES(TAGE_TABLES)
   ) u_train (
       .clk_i        (clk_i),
       .rst_i        (rst_i),
-      .take_i       (ftq.tr_take),
+      .take_i       (train_take),
       .entry_i      (ftq.tr_entry),
       .launch_i     (train_launch),
       .launch_bank_i(pred_bank(redirect.target)),
@@ -187,10 +190,10 @@ module nfe_ctrl
       event_o[EV_ICACHE_MISS] <= ev_icache_miss_i;
       event_o[EV_ITLB_MISS] <= ev_itlb_miss_i;
       event_o[EV_UOC_MISS] <= ev_uoc_miss_i;
-      event_o[EV_OVERRIDE_BUBBLE] <= ev_override_i;
+      event_o[EV_OVERRIDE_BUBBLE] <= ev_override_i && !redirect.valid;
       event_o[EV_PREDECODE_CORRECTION] <= redirect.valid && redirect.cause == CAUSE_PREDECODE;
       event_o[EV_REDIRECT_RECOVERY] <= recovery;
-      event_o[EV_FTQ_FULL] <= ev_ftq_full_i;
+      event_o[EV_FTQ_FULL] <= ev_ftq_full_i && !redirect.halted;
       event_o[EV_UOPQ_FULL] <= ev_uopq_full_i;
     end
   end

@@ -24,6 +24,21 @@ module nfe_decode
     logic block_end;
   } segment_t;
 
+  logic skid_valid_q;
+  logic [DECODE_W-1:0] skid_v_q;
+  inst_t [DECODE_W-1:0] skid_inst_q;
+  ftq_idx_t skid_idx_q;
+  logic skid_end_q;
+  logic skid_tail_q;
+  logic in_take;
+  logic load;
+  logic group_valid;
+  logic [DECODE_W-1:0] group_v;
+  inst_t [DECODE_W-1:0] group_inst;
+  ftq_idx_t group_idx;
+  logic group_block_end;
+  logic group_tail;
+
   uop_t [DECODE_W-1:0] slot_uop;
 
   logic stage_valid_q;
@@ -88,20 +103,52 @@ module nfe_decode
     return seg;
   endfunction
 
+  // input skid
+  // inst.ready is the skid flop alone, so no path runs from the queue side into nfe_align. A group
+  // that arrives while stage 1 cannot load waits here, and stage 1 takes it before the input.
+  assign inst.ready = !skid_valid_q;
+  assign in_take = inst.valid && !skid_valid_q;
+
+  assign group_valid = skid_valid_q || in_take;
+  assign group_v = skid_valid_q ? skid_v_q : inst.inst_v;
+  assign group_inst = skid_valid_q ? skid_inst_q : inst.inst;
+  assign group_idx = skid_valid_q ? skid_idx_q : inst.ftq_idx;
+  assign group_block_end = skid_valid_q ? skid_end_q : inst.block_end;
+  assign group_tail = skid_valid_q ? skid_tail_q : inst.tail;
+
+  // an empty stage 1 loads only while the carry register is empty or leaves, so that a waiting
+  // write stays the same
+  assign load = stopped_q || (!stage_valid_q && !carry_q.valid) || (uop.ready && !stall);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush_all) begin
+      skid_valid_q <= 1'b0;
+    end else if (skid_valid_q) begin
+      skid_valid_q <= !load;
+    end else begin
+      skid_valid_q <= in_take && !load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_take && !load) begin
+      skid_v_q <= inst.inst_v;
+      skid_inst_q <= inst.inst;
+      skid_idx_q <= inst.ftq_idx;
+      skid_end_q <= inst.block_end;
+      skid_tail_q <= inst.tail;
+    end
+  end
+
   // stage 1: expand and decode
   for (genvar lane = 0; lane < DECODE_W; lane++) begin : g_slot
     nfe_decode_slot u_slot (
-        .inst_i(inst.inst[lane]),
+        .inst_i(group_inst[lane]),
         .uop_o (slot_uop[lane])
     );
   end
 
-  // the skid ready is a flop, so stage 2 moves only with it and the ready path stops here
   assign flush_all = redirect.valid && redirect.flush_all;
-  // an empty stage fills only while the carry register is empty or leaves, so that a waiting write
-  // stays the same
-  assign inst.ready = flush_all || stopped_q || (!stage_valid_q && !carry_q.valid) ||
-      (uop.ready && !stall);
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -113,17 +160,17 @@ module nfe_decode
     end else if (flush_all) begin
       stage_valid_q <= 1'b0;
       stage_v_q <= '0;
-    end else if (inst.ready) begin
-      stage_valid_q <= inst.valid && !stopped_q && !(advance && has_fault);
-      stage_v_q <= inst.inst_v;
-      stage_idx_q <= inst.ftq_idx;
-      stage_end_q <= inst.block_end;
-      stage_tail_q <= inst.tail;
+    end else if (load) begin
+      stage_valid_q <= group_valid && !stopped_q && !(advance && has_fault);
+      stage_v_q <= group_v;
+      stage_idx_q <= group_idx;
+      stage_end_q <= group_block_end;
+      stage_tail_q <= group_tail;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (inst.valid && inst.ready) begin
+    if (group_valid && load) begin
       stage_uop_q <= slot_uop;
     end
   end
@@ -293,7 +340,9 @@ module nfe_decode
     end
   end
 
-  assign out_valid = first_seg.valid && !flush_all;
+  // a write in the cycle of a flushing redirect is dropped by the queue side, which sees the same
+  // redirect, so the redirect stays off the valid
+  assign out_valid = first_seg.valid;
   assign advance = stage_valid_q && uop.ready && !stall;
 
   assign uop.valid = out_valid;

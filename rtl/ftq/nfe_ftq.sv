@@ -146,6 +146,7 @@ module nfe_ftq
 
   logic full;
   logic s0_accept;
+  logic s1_write;
   logic fetch_bypass;
   logic prefetch_bypass;
   logic fetch_adv;
@@ -171,11 +172,12 @@ module nfe_ftq
   // occupancy
   assign full = (bpu_q.idx == train_q.idx) && (bpu_q.lap != train_q.lap);
   assign s0_accept = bpu.s0_wr && !full && !redirect.valid;
+  assign s1_write = bpu.s1_wr && !redirect.valid;
 
   assign bpu.s0_idx = bpu_q.idx;
   assign bpu.full = full;
   assign ctrl.empty = (bpu_q == train_q);
-  assign ev_full_o = full && !redirect.halted;
+  assign ev_full_o = full;
 
   // redirect target entry and truncation
   assign redirect_ptr = ptr_of(redirect.ftq_idx, train_q);
@@ -213,7 +215,7 @@ module nfe_ftq
 
       if (!full && bpu_q.idx == ftq_idx_t'(entry)) begin
         pred_q[entry] <= bpu.s0_pred;
-      end else if (bpu.s1_wr && bpu.s1_idx == ftq_idx_t'(entry)) begin
+      end else if (s1_write && bpu.s1_idx == ftq_idx_t'(entry)) begin
         pred_q[entry] <= bpu.s1_pred;
       end
 
@@ -233,20 +235,22 @@ module nfe_ftq
   end
 
   // fetch and prefetch ports, with bypass data selected by the pointers alone
+  // the fetch side drops both ports under a redirect, which therefore stays off their valids
   assign fetch_bypass = (fetch_q == bpu_q);
   assign prefetch_bypass = (prefetch_q == bpu_q);
 
-  assign fetch.f_valid = !redirect.valid && ((fetch_q != bpu_q) || s0_accept);
+  assign fetch.f_valid = (fetch_q != bpu_q) || (bpu.s0_wr && !full);
   assign fetch.f_idx = fetch_q.idx;
   assign fetch.f_start = fetch_bypass ? bpu.s0_start : start_q[fetch_q.idx];
 
-  assign fetch.pf_valid = !redirect.valid && ((prefetch_q != bpu_q) || s0_accept);
+  assign fetch.pf_valid = (prefetch_q != bpu_q) || (bpu.s0_wr && !full);
   assign fetch.pf_idx = prefetch_q.idx;
   assign fetch.pf_start = prefetch_bypass ? bpu.s0_start : start_q[prefetch_q.idx];
   assign fetch.pf_pred = prefetch_bypass ? bpu.s0_pred : pred_q[prefetch_q.idx];
 
-  assign fetch_adv = fetch.f_take && fetch.f_valid;
-  assign prefetch_adv = (fetch.pf_take && fetch.pf_valid) || (fetch_adv && prefetch_q == fetch_q);
+  assign fetch_adv = fetch.f_take && fetch.f_valid && !redirect.valid;
+  assign prefetch_adv = (fetch.pf_take && fetch.pf_valid && !redirect.valid) ||
+      (fetch_adv && prefetch_q == fetch_q);
 
   // read ports
   // the I-cache tag stage meets s1 of the same block, so both reads bypass an s1 rewrite
@@ -329,7 +333,7 @@ module nfe_ftq
       .re_i(1'b1),
       .raddr_i(meta_raddr),
       .rdata_o(meta_rdata),
-      .we_i(bpu.s1_wr),
+      .we_i(s1_write),
       .waddr_i(META_ADDR_W'(bpu.s1_idx)),
       .wdata_i(meta_pack(bpu.s1_meta)),
       .wmask_i('1)

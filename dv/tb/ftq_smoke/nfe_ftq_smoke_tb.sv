@@ -106,7 +106,7 @@ module nfe_ftq_smoke_tb;
   ftq_idx_t take_order[$];
 
   always @(posedge clk_i) begin
-    if (!rst_i && u_ftq_ctrl_if.tr_take) begin
+    if (!rst_i && u_ftq_ctrl_if.tr_take && u_ftq_ctrl_if.tr_valid) begin
       take_cycles.push_back(cycle);
       take_order.push_back(u_ftq_ctrl_if.tr_idx);
     end
@@ -312,8 +312,9 @@ module nfe_ftq_smoke_tb;
       u_ftq_fetch_if.f_take  = $urandom_range(9) < 6;
       u_ftq_fetch_if.pf_take = $urandom_range(9) < 4;
       #1;
-      if (u_ftq_fetch_if.f_valid) begin
-        if (u_bpu_ftq_if.s0_wr && u_ftq_fetch_if.f_idx == u_bpu_ftq_if.s0_idx && !u_redirect_if.valid) begin
+      // the fetch side takes nothing under a redirect, so the port is checked only outside one
+      if (u_ftq_fetch_if.f_valid && !u_redirect_if.valid) begin
+        if (u_bpu_ftq_if.s0_wr && u_ftq_fetch_if.f_idx == u_bpu_ftq_if.s0_idx) begin
           check(u_ftq_fetch_if.f_start == u_bpu_ftq_if.s0_start, "random: bypassed start");
         end else begin
           check(u_ftq_fetch_if.f_start == written_start[u_ftq_fetch_if.f_idx],
@@ -353,7 +354,7 @@ module nfe_ftq_smoke_tb;
       end
 
       @(posedge clk_i);
-      if (u_ftq_ctrl_if.tr_take) begin
+      if (u_ftq_ctrl_if.tr_take && u_ftq_ctrl_if.tr_valid) begin
         if (trained_any)
           check(u_ftq_ctrl_if.tr_idx == idx_add(last_trained, 1), "random: training order");
         check(u_ftq_ctrl_if.tr_entry.start == written_start[u_ftq_ctrl_if.tr_idx],
