@@ -412,10 +412,14 @@ block, and the micro-op cache holds the decision of the next block until then.
 
 ``nfe_decode`` decodes six instructions per cycle in two stages, expands RVC,
 fuses LUI or AUIPC with a following ADDI to the same register, and turns
-illegal encodings and fetch faults into fault micro-ops. Its second stage
-advances only when the skid buffer ahead of the queue is ready, and that ready
-is a flop, so the ready path into ``nfe_align`` and the I-cache starts at a
-register.
+illegal encodings and fetch faults into fault micro-ops. Its ready to
+``nfe_align`` is the inverted valid bit of a one-group skid register in front
+of the first stage. A group that arrives while the first stage cannot load
+waits there, and the first stage loads it before anything new from
+``nfe_align``. An empty skid register passes a group straight into the first
+stage, so it adds no cycle to the redirect path, and the pair still takes one
+group per cycle. The second stage advances on the ready of the skid buffer
+ahead of the queue, which only reaches flops of ``nfe_decode``.
 
 Every write of ``nfe_decode`` holds micro-ops of one block, as the micro-op
 queue and the build buffer of the micro-op cache expect. In a group with a
@@ -432,7 +436,7 @@ the straddlers. The second stage stops for one cycle only when the carry
 register holds another block than the straddler's while a group brings a
 straddler and the next block's micro-ops. This happens after a block that
 holds nothing but a straddler. While the carry register waits for the queue, an
-empty first stage takes no group, so that the waiting write does not change.
+empty first stage loads no group, so that the waiting write does not change.
 An illegal straddler becomes a fault micro-op that drops the rest of the
 group.
 
@@ -797,10 +801,53 @@ decode                                                6 and 7
 queue head                                            8
 ===================================================== ===============================================
 
+Unit boundaries
+---------------
+
 Every unit is also timed on its own (``make synth UNIT=<module>``), under a
 rule for the signals between units. Such a signal may take 40% of the cycle
 (1,000 ps) in the unit that drives it, from a flop or macro output to the
 output port, and 60% (1,500 ps) in the unit that receives it, from the input
 port to a flop or macro pin, so no unit has a combinational path from an input
-port to an output port. An exception is listed with its path and both budgets
-in ``syn/units/<module>.sdc``, which sets the delays of its ports.
+port to an output port. The exceptions are the three paths below. Each has a
+budget on both sides, which add up to one cycle at most, and is also listed
+in ``syn/units/<module>.sdc`` of the unit it passes, which sets the delays of
+its ports.
+
+A unit that can stop a sender drives its ready from a flop and takes a
+transfer that arrives in the cycle after ready fell into a skid register, as
+``nfe_decode`` does toward ``nfe_align``. A unit does not gate a valid, a take
+or a write enable toward another unit with the registered redirect when that
+unit sees the same redirect, because the receiver drops the transfer itself.
+``nfe_bpu`` drives ``s1_wr``, ``s1_override`` and ``ev_override_o`` without
+the redirect, and the FTQ and ``nfe_ctrl`` apply it. ``nfe_ftq`` drives
+``f_valid`` and ``pf_valid`` without it, and the I-cache and its prefetcher
+take no block under a redirect. ``nfe_decode`` drives ``uop.valid`` without
+it, and the skid buffer and the micro-op queue drop a write in the cycle of a
+flushing redirect. For the same reason ``nfe_ctrl`` drives ``tr_take`` from
+its training hold alone and the FTQ trains only a valid entry, and
+``nfe_ftq`` drives ``ev_full_o`` without the debug halt, which ``nfe_ctrl``
+applies to the event.
+
+=================================== ================ ================ ===================================
+path                                driving side     receiving side   reason
+=================================== ================ ================ ===================================
+``s0_wr``, ``s0_start`` and         ``nfe_bpu``      ``nfe_icache``   the fetch side takes the block that
+``s0_pred`` of ``nfe_bpu`` through  1,500 ps to its  800 ps from its  s0 writes in the same cycle. The s1
+the bypass select of ``nfe_ftq`` to port, then       port to the      override gates the s0 write, so
+``f_valid``, ``f_start``,           ``nfe_ftq`` 200  data macro       the driving side holds the
+``pf_valid``, ``pf_start`` and      ps from port to  enables          override
+``pf_pred``                         port
+``redirect.ftq_idx`` through the    ``nfe_ftq`` 800  ``nfe_bpu``      s0 restores the history and the
+entry read of ``nfe_ftq`` to        ps from the      1,700 ps to the  return stack from the redirected
+``repair_start``, ``repair_pred``   redirect         history, stack   entry in the redirect cycle, so
+and ``repair_snap``                 register of      and s0 registers that the hashes of the next cycle
+                                    ``nfe_ctrl``,                     use them
+                                    which drives the
+                                    index straight
+FTQ index and group size of a       the producer     the producer     the queue admits blocks in FTQ
+micro-op queue producer, compared   1,000 ps from    1,500 ps from    order, and the producer learns in
+with the expected index and free    its registers    the ready to its the same cycle whether its write
+count of ``nfe_uopq`` into its      through the      registers        was taken
+ready                               queue compare
+=================================== ================ ================ ===================================

@@ -179,12 +179,23 @@ near 30). Row 113 keeps the carry register of ``nfe_decode`` through a flush.
 It survived ``tb-decode`` as drawn, whose redirects almost never met a
 straddler, and was killed once the bench gained a test that redirects within
 two cycles of a beat with a straddler. Row 115 sets ``stage_tail_q`` to 1 at
-reset and survives. The flag is loaded with the first group after reset and
+reset and survived. The flag is loaded with the first group after reset and
 reaches the outputs only through valid lanes, so the fault looks equivalent.
 A miter of two copies of ``nfe_decode`` passed its base case, but its
-induction did not finish in 12 minutes, so the miter is not kept, the row is
-recorded as ``survived`` and it is listed among the known issues of the
-README.
+induction did not finish in 12 minutes, so that miter was not kept and the row
+was recorded as ``survived``. It was proved equivalent later with a miter of
+two tasks (see Row 115 under Equivalence proofs).
+
+The seventh draw added rows 124 to 132 after ``nfe_decode`` took its ready
+from an input skid register and the outputs of ``nfe_bpu``, ``nfe_ftq`` and
+``nfe_ctrl`` stopped passing the redirect, the debug halt and the training
+valid of their inputs. It was one call, ``dv/mutants/draw.sh 16``, with a
+pattern that lists every statement that the change added or rewrote in
+``nfe_decode.sv``, ``nfe_bpu.sv``, ``nfe_ftq.sv`` and ``nfe_ctrl.sv``, each
+with its file name and escaped in full. Of the 32 eligible lines, 31 were
+control and one a datapath line, so the draw took 8 control rows and the one
+datapath row. Rows 109 and 112 left the table with their lines (see Removed
+rows), and the other rows of the four files were followed to their new lines.
 
 Table
 -----
@@ -267,6 +278,12 @@ id  status     reason
                behind
 76  drawn      as row 69, with ``.fint``
 77  drawn      as row 69, with ``.cont``
+109 killed     line gone when the ready of ``nfe_decode`` to ``nfe_align`` became the
+               valid bit of an input skid register, whose load condition
+               (``assign load = ...``) took over the rest of the line
+112 killed     line gone when the write valid of ``nfe_decode`` stopped waiting on
+               the flushing redirect, which the skid buffer and the micro-op queue
+               apply themselves
 === ========== =====================================================================
 
 Row 39 was rewritten before it was removed: when its line changed, its old and
@@ -280,7 +297,8 @@ run. Their logic is still in the design (``starts[0] = !tail_first;`` and the
 ``load_group`` assignment of ``nfe_align.sv``, the chain-start OR of
 ``nfe_uoc_build.sv`` and ``bank_window[1]`` of ``nfe_uoc_decide.sv``), and no
 row covers those lines now. The operator ``drop_or_term`` can produce the same
-build error again on a later draw.
+build error again on a later draw. Rows 109 and 112 were killed before their
+lines went.
 
 The line numbers of the other rows have been followed through every change of
 their files. Rows 1 and 2 hold text that now occurs on three lines of
@@ -332,7 +350,7 @@ these lines into its output. The script fails when a row was not run,
 when a proof failed, or when a survivor is neither waived nor recorded as
 ``survived``. A row recorded as ``survived`` is an open finding listed among
 the known issues of the README, and the script names it as a known survivor.
-Rows 93 and 115 have that status at present. A row recorded as killed that
+Row 93 has that status at present. A row recorded as killed that
 survives fails the target.
 
 ================== =================== ==========================================
@@ -387,7 +405,7 @@ builds start first.
 Results
 -------
 
-The table holds 115 rows, 58 of control and 57 of datapath lines.
+The table holds 113 rows, 56 of control and 57 of datapath lines.
 
 ======= ======= ====== ======== ========== ======== ========
 unit    control data   killed   equivalent waived   survived
@@ -395,11 +413,11 @@ unit    control data   killed   equivalent waived   survived
 bpu     11      8      16       2          1        0
 common  0       3      3        0          0        0
 ctrl    4       2      5        0          1        0
-decode  12      17     28       0          0        1
+decode  10      17     26       1          0        0
 fetch   5       3      8        0          0        0
 ftq     1       0      1        0          0        0
 uoc     25      24     45       3          0        1
-total   58      57     106      5          2        2
+total   56      57     104      6          2        1
 ======= ======= ====== ======== ========== ======== ========
 
 The first full run of the table took 44 minutes 28 seconds with
@@ -713,6 +731,49 @@ sweeps build. Neither mutated line reads the set index. At 16 sets they took
 543 and 552 seconds (356 and 276 seconds of processor time) at a load average
 near 12. A first run of row 87 without the pairing in the
 first-cycle assumption failed its base case in step 0, as expected.
+
+Row 115
+~~~~~~~
+
+The mutant resets ``stage_tail_q`` of ``nfe_decode`` to 1. The flag is read
+only through the lanes of a valid first stage and through ``tail_seg.valid``,
+which needs ``stage_valid_q``. The first stage loads in the first cycle after
+reset, because it, the carry register and the stop flag are then clear and no
+redirect is applied, so the reset value is never seen.
+
+The miter (``nfe_decode_equiv_top.sv``) gives each copy interfaces of its own
+on shared inputs, since each drives a ready and a write. It compares
+``inst.ready`` and ``uop.valid`` in every cycle and the rest of the write
+while it is valid, because no consumer reads it otherwise. The registers are
+paired as in the miter of row 33, one immediate assertion per register and per
+field of ``carry_q``. A single proof in which ``stage_tail_q`` was paired only
+while the first stage was valid passed its base case, and its induction had
+not returned after 13 minutes with ``smtbmc bitwuzla``. ``115.sby`` therefore
+has two tasks, and neither pairs a register under a condition that the solver
+must split.
+
+========= =========================================================================
+task      check
+========= =========================================================================
+reset     from any state with every register of the two copies equal, reset in
+          the first cycle and no redirect in the next, BMC over three cycles. The
+          flags differ only in the cycle after reset, and every register is equal
+          again in the third cycle
+steady    from any state with every register equal and without reset, k-induction
+          at depth 1
+========= =========================================================================
+
+A reset later in a run meets two copies whose registers are all equal, which
+is where ``reset`` starts, and a reset held for several cycles leaves the same
+state after each of them, because the flags reach no register while the first
+stage is empty. That no redirect is applied in the first cycle after reset
+rests on ``nfe_ctrl``, which clears the redirect valid at reset.
+``dv/mutants/equiv/prove.sh`` runs every task of a miter that has tasks and
+requires each to pass. Row 115 passed in 180 seconds, 112 of them for
+``reset``, beside the unit and top-level tests. With ``hold_valid_q <=
+1'b1;`` in the reset branch in place of the row's fault, ``reset`` fails in
+its third cycle, and with ``stage_tail_q <= 1'b0;`` in place of the load of
+the flag, the induction step of ``steady`` fails.
 
 Row 49
 ~~~~~~

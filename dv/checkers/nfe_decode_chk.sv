@@ -14,7 +14,9 @@ module nfe_decode_chk
     input logic merge_body_i,
     input logic [3:0] carry_count_i,
     input logic [3:0] tail_count_i,
-    input logic [3:0] body_count_i
+    input logic [3:0] body_count_i,
+    input logic inst_ready_i,
+    input logic skid_valid_i
 );
 
   localparam int unsigned SPAN_W = OFF_W + 2;
@@ -127,6 +129,10 @@ module nfe_decode_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
       valid_i && open_q && !flush_i |-> ftq_idx_i == open_idx_q);
 
+  // the ready to nfe_align is the skid flop alone
+  a_ready_from_skid :
+  assert property (@(posedge clk_i) disable iff (rst_i) inst_ready_i == !skid_valid_i);
+
   // a straddler and the older micro-ops of its block fit one write
   a_merge_fits :
   assert property (@(posedge clk_i) disable iff (rst_i)
@@ -155,5 +161,7 @@ bind nfe_decode nfe_decode_chk u_decode_chk (
     .merge_body_i(merge_body),
     .carry_count_i(4'(carry_q.count)),
     .tail_count_i(4'(tail_seg.count)),
-    .body_count_i(4'(body_seg.count))
+    .body_count_i(4'(body_seg.count)),
+    .inst_ready_i(inst.ready),
+    .skid_valid_i(skid_valid_q)
 );

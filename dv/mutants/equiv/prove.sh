@@ -28,8 +28,16 @@ for id in "${ids[@]}"; do
       1' "$file" >"build/equiv/${module}_mutant.sv"
   }
   start=$SECONDS
-  (cd dv/mutants/equiv && sby -f -d "$repo/build/equiv/$id" "$id.sby") >"build/equiv/$id.log" 2>&1 || true
-  result=$(grep -o 'DONE ([A-Z]*' "build/equiv/$id.log" | cut -c7- || echo "no result")
+  # a miter with tasks passes when every task passes
+  tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$/d;p}' "dv/mutants/equiv/$id.sby")
+  : >"build/equiv/$id.log"
+  for task in ${tasks:-""}; do
+    (cd dv/mutants/equiv && sby -f -d "$repo/build/equiv/$id${task:+_$task}" "$id.sby" $task) \
+      >>"build/equiv/$id.log" 2>&1 || true
+  done
+  result=$(grep -o 'DONE ([A-Z]*' "build/equiv/$id.log" | cut -c7- | sort -u | paste -sd/ || echo "no result")
+  runs=$(set -- ${tasks:-""}; echo $#)
+  [ "$result" != PASS ] || [ "$(grep -c 'DONE (PASS' "build/equiv/$id.log")" -eq "$runs" ] || result="no result"
   echo "$id: ${result:-no result} ($((SECONDS - start)) s)"
   [ "$result" = PASS ] || status=1
 done

@@ -406,8 +406,8 @@ module tb_ftq
 
     if (bpu_if.s0_idx !== ftq_idx_t'(index_of(bpu_ptr))) fail("s0_idx", index_of(bpu_ptr), bpu_if.s0_idx);
     if (bpu_if.full !== queue_full()) fail("full", queue_full(), bpu_if.full);
-    // a halted predictor is not stalled by a full queue
-    if (ev_full !== (queue_full() && !redirect_if.halted)) fail("ev_full_o", queue_full() && !redirect_if.halted, ev_full);
+    // the event leaves the debug halt to nfe_ctrl
+    if (ev_full !== queue_full()) fail("ev_full_o", queue_full(), ev_full);
     if (queue_full()) cov_full++;
 
     // fetch pointer and s0 bypass

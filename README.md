@@ -221,7 +221,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | micro-op cache hit rate 38.23% on `uoc_half_straight_head4` (`--elf obj/cases/uoc_half_straight_head4.elf --seed 1 --ready 100 --expect-hit-rate 95`, target 95%; the loop needs 289 lines) | every block of the loop falls through to the next, and a fall-through block after a decoded block that does not straddle into it is decoded too, so one miss takes the rest of a pass to the decoder. Looking such a block up at its start, once the straddle report of the decoded block is known, raised the figure to 90.02%, but failed the random run of seed 3 of `tb-uoc` at 64 and 16 sets: at cycle 136 block 35 at 0x2000 hit after the decoded block 34 and streamed the micro-ops of a window built at cycle 88 (0x688c0b03 at 0x2000) where the bench's model expects 0x7d41, with no fence, context change or I-cache report of that line between. Not analysed further, so the rule was not changed. In the 90.02% run the same nine blocks, all in sets 2 to 18 that hold three of the loop's windows of two lines, missed in every pass until cycle 8,500, because the fill of their window's last line did not take place and the append took a third way. Listed as a failing run |
 | sustained delivery of 3.27 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.55 on 128 blocks of 8 with gaps, two loops that do not fit the micro-op cache (targets 3.7 and 5.4) | the loops need 577 lines and 257 lines in 32 sets, of which at most 67% and 75% can stay resident, and the micro-op cache streamed 44% and 50% of their blocks. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
 | the whole design misses 400 MHz at the slow corner by 4,688.1 ps before placement, with 2,110,691 cells (`make synth`) | the timing of the merged design has not been worked on. The 20 worst endpoints all lie on paths from a register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into that stage, and most cells are flop arrays behind wide multiplexers (micro-op cache tags, FTQ, micro-op queue, I-cache tags). The path from `satp_i` through the ITLB into the I-cache, the worst before the merge, is not among them. `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. The last run took 52 minutes (45 in Yosys) with the CI run beside it |
-| mutant row 115 (reset value 1 of `stage_tail_q` in `nfe_decode`) survives | the flag is loaded with the first group after reset and reaches the outputs only through valid lanes, so the fault looks equivalent, but a miter of two copies of `nfe_decode` did not finish its induction in 12 minutes. Recorded as `survived`, see Drawing in "Mutation testing" |
+| `nfe_bpu` drives `s0_wr` to the FTQ from its inputs `ftq.full`, `redirect.valid`, `redirect.halted` and the BTB and indirect-table write enables and banks of `nfe_ctrl`, and the two read ports of `nfe_ftq` (`rd_icache`, `rd_align`) return an entry for an index given in the same cycle, with the s1 rewrite bypassed into it. Neither is one of the three boundary exceptions of "Unit boundaries" in the architecture document | the bank conflict would need the banks that training writes in the next cycle from `nfe_ctrl`, registered in `nfe_bpu`, and the BPU bench presents its writes in the cycle of the lookup they meet. The read ports would need `nfe_icache` and `nfe_align` to give the index a cycle early, so that the FTQ registers the entry and the s1 rewrite |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | `--random 20000 --seed 41 --ready 70 --resolve 8:40 --expect-hit-latency 5`, the same run without the latency check in the sweeps, and `--random 5000 --seed 34 --resolve 1:6 --redirect-pairs 15` fail the harness's check of `arprot` bit 0 | a fill read issued 3 cycles after `priv_i` changed from U to M mode (cycles 38721 and 4831) carries bit 0 of the privilege before the change, while the harness accepts the old privilege for 2 cycles only. The specification does not say which privilege a read carries when its fill buffer was allocated before a privilege change, and this has not been decided. The first run passes its latency check up to that cycle |
 | mutant row 93 of the micro-op cache build survives | it ages a line in every cycle of the write phase, which changes only which lines stay resident. Its test, the harness on `sw/uoc_half.elf` with `--expect-hit-rate 95`, killed row 84 (a clear of the victim's window in cycles without a line write) in CI but not row 93. Rows 94, 98 and 106 are killed and rows 87 and 107 proved equivalent; see the mutation-testing document, section Line metadata and line fill |
@@ -256,6 +256,7 @@ runs, none of which fails a test:
 | a unit bench of `make test` has no time limit of its own, and a harness run blocked in a call does not use processor time | it would hold CI until the run's overall time limit, which fails it |
 | the `ftq-smoke` bench of the mutant table takes Verilator's default seed | its runs repeat only while that default stays fixed |
 | mutants 4 and 28 are waived; their miters prove them equivalent only under an assumption on the BTB entries that hit, which `nfe_ctrl_chk` and `nfe_bpu_chk` assert in simulation and no proof covers | the assumption would need an invariant over every way and set of the BTB and over the FTQ metadata; see `doc/mutants.rst` |
+| the proof of mutant row 115 assumes that no redirect is applied in the first cycle after reset, which rests on `nfe_ctrl` clearing the redirect valid at reset | a redirect there would keep the flag unloaded for a cycle more, which the proof's reset task does not cover; see `doc/mutants.rst` |
 | the proof of mutant row 33 sets undriven bits of its netlist to 0 in both copies, and that the design never reads them at the default size rests on reading | with a free value in each copy the induction did not finish; see `doc/mutants.rst` |
 | the proof of mutant row 49 covers the BTB outputs in the cycles after a lookup, and that `nfe_bpu` uses them in no other cycle rests on reading | a miter of two whole copies of `nfe_bpu` would hold two copies of every prediction array |
 | the proof of mutant row 61 covers the outputs of `nfe_tage` after a lookup since the last reset, at six tagged tables only, and that `nfe_bpu` uses them only while s1 is valid rests on reading | as for row 49 |
