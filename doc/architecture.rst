@@ -418,8 +418,11 @@ of the first stage. A group that arrives while the first stage cannot load
 waits there, and the first stage loads it before anything new from
 ``nfe_align``. An empty skid register passes a group straight into the first
 stage, so it adds no cycle to the redirect path, and the pair still takes one
-group per cycle. The second stage advances on the ready of the skid buffer
-ahead of the queue, which only reaches flops of ``nfe_decode``.
+group per cycle. When the first stage stalls, ``nfe_align`` hands over one more
+group and moves on a cycle earlier than it would without the skid register,
+so runs with a stalling queue take different cycles from then on. The second
+stage advances on the ready of the skid buffer ahead of the queue, which only
+reaches flops of ``nfe_decode``.
 
 Every write of ``nfe_decode`` holds micro-ops of one block, as the micro-op
 queue and the build buffer of the micro-op cache expect. In a group with a

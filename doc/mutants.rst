@@ -196,6 +196,9 @@ with its file name and escaped in full. Of the 32 eligible lines, 31 were
 control and one a datapath line, so the draw took 8 control rows and the one
 datapath row. Rows 109 and 112 left the table with their lines (see Removed
 rows), and the other rows of the four files were followed to their new lines.
+All nine rows were killed at once (``MUTANT_JOBS=1``, ``MUTANT_THREADS=1``,
+beside two syntheses), seven of them by ``tb-decode``, row 129 by
+``ftq-smoke`` and row 132 by ``bpu-tb``.
 
 Table
 -----
@@ -405,19 +408,19 @@ builds start first.
 Results
 -------
 
-The table holds 113 rows, 56 of control and 57 of datapath lines.
+The table holds 122 rows, 64 of control and 58 of datapath lines.
 
 ======= ======= ====== ======== ========== ======== ========
 unit    control data   killed   equivalent waived   survived
 ======= ======= ====== ======== ========== ======== ========
-bpu     11      8      16       2          1        0
+bpu     11      9      17       2          1        0
 common  0       3      3        0          0        0
 ctrl    4       2      5        0          1        0
-decode  10      17     26       1          0        0
+decode  17      17     33       1          0        0
 fetch   5       3      8        0          0        0
-ftq     1       0      1        0          0        0
+ftq     2       0      2        0          0        0
 uoc     25      24     45       3          0        1
-total   56      57     104      6          2        1
+total   64      58     113      6          2        1
 ======= ======= ====== ======== ========== ======== ========
 
 The first full run of the table took 44 minutes 28 seconds with
