@@ -413,9 +413,9 @@ block, and the micro-op cache holds the decision of the next block until then.
 ``nfe_decode`` decodes six instructions per cycle in two stages, expands RVC,
 fuses LUI or AUIPC with a following ADDI to the same register, and turns
 illegal encodings and fetch faults into fault micro-ops. Its second stage
-advances only when the skid buffer ahead of the queue is ready, and that ready
-is a flop, so the ready path into ``nfe_align`` and the I-cache starts at a
-register.
+advances only when the decode-side register of the queue is ready, and that
+ready depends on flops alone, so the ready path into ``nfe_align`` and the
+I-cache starts at registers.
 
 Every write of ``nfe_decode`` holds micro-ops of one block, as the micro-op
 queue and the build buffer of the micro-op cache expect. In a group with a
@@ -439,23 +439,92 @@ group.
 Micro-op queue
 --------------
 
-``nfe_uopq`` holds 48 micro-ops in flops. It takes up to eight micro-ops per
-cycle from one of its two inputs, admits blocks strictly in FTQ order, and
-presents up to six per cycle packed from slot 0. A one-entry skid buffer
-(``nfe_skid``) sits between the decoder and the queue. It passes a write through
-while it is empty and registers the ready signal, so the ready path does not run
-from the queue through decode and align into the I-cache, and it adds no cycle
-to the redirect path. A block with no micro-op is written from either input as
-a write with no valid lane and the block-end flag. Only the input that holds
-the expected FTQ index is ready, so blocks from the two paths may alternate
-every cycle.
+``nfe_uopq`` holds 48 micro-ops (``DEPTH``) in flops. It takes one group of up
+to eight micro-ops per cycle from one of its two producers, admits blocks
+strictly in FTQ order, and presents up to six per cycle packed from slot 0.
+The producers are the decode-side register (``nfe_uopq_decode_stage``) and the
+stream stage of ``nfe_uoc``. Both connect through ``nfe_uopq_wr_if``.
 
-Once a fault micro-op is written, neither input is ready until a redirect of
-the back end empties the queue. ``nfe_align`` holds the blocks behind a fetch
+Admission
+~~~~~~~~~
+
+The queue gives its producers a credit from flops, and each producer decides
+its own write from that credit and its own registers. The queue takes every
+write it is offered and does not answer with a ready.
+
+============== ========= ===================================================================
+signal         direction meaning
+============== ========= ===================================================================
+``expect_idx`` queue     FTQ index of the block the queue takes next
+``free``       queue     entries not occupied, saturated at eight
+``open``       queue     low from the cycle after a fault micro-op is written until a
+                         flushing redirect empties the queue
+``held``       producer  the producer holds a group, written or not
+``valid``      producer  the group is written in this cycle
+``uop_v``      producer  valid lanes, packed from lane 0
+``uop``        producer  micro-ops of the group, all of one block
+``ftq_idx``    producer  FTQ index of the block of the group
+``block_end``  producer  last group of its block
+============== ========= ===================================================================
+
+A producer writes a group only when all of the following hold in the cycle:
+
+- its ``ftq_idx`` equals ``expect_idx``,
+- ``free`` is at least the number of valid lanes,
+- ``open`` is high,
+- no back-end redirect with ``flush_all`` is applied, and reset is low.
+
+Only one producer can hold the expected block, so the two never write in the
+same cycle. The queue advances ``expect_idx`` on a write with ``block_end``,
+so a producer that writes the last group of a block can write the next block in
+the following cycle. A block with no micro-op is written as a group with no
+valid lane and ``block_end``. The free count leaves out the micro-ops read in
+the same cycle. A flushing redirect empties the queue and sets ``expect_idx`` to
+the block after the one it names.
+
+The decode-side register holds one group from ``nfe_decode``. It is ready for
+the next group when it is empty or writes its group in the cycle, and it
+compares the registered FTQ index and group size, so its ready depends on flops
+alone. The register adds one cycle to the redirect path through the decoder. The stream
+stage compares its registered block while it holds one, and the block of the
+decision when a hit passes straight through. Its ``done_o`` to the decision
+stage comes from the registered compare alone, so the loop from the decision
+through the stream stage back into the decision is cut at the queue flops.
+
+The event queue full (bit 8) is counted when a producer holds a group of the
+expected block that ``free`` does not cover, while the queue is open and no
+flushing redirect is applied.
+
+Once a fault micro-op is written, ``open`` stays low until a redirect of the
+back end empties the queue. ``nfe_align`` holds the blocks behind a fetch
 fault, but an illegal instruction is found only by the decoder, and a younger
 block after it may already be decided as a micro-op cache hit. The stop
 outlasts a predecode correction, which keeps the fault's block. The waiting
 producer is not counted as a queue-full event.
+
+Storage
+~~~~~~~
+
+The entries form eight banks (``UOPQ_IN_W``). Queue position p sits in bank
+p mod 8 at row p / 8, so ``DEPTH`` must be a multiple of eight with at least
+two rows. Write lane l goes to bank (tail + l) mod 8, in the row of the tail
+for banks at or above the tail bank and in the next row for the others. Each
+bank takes its lane through one rotator, and each entry has one write enable.
+For reading, each bank selects the row of the head (or the next one) and
+output slot s takes bank (head + s) mod 8 through a second rotator. No entry
+sees every write lane and no output slot sees every entry.
+
+Timing
+~~~~~~
+
+The credit compare is the one path that crosses the boundary of the queue
+within a cycle. It starts at the queue flops (``expect_idx``, ``free``,
+``open``) and the producer registers, runs through the producer's compare to
+its ``valid`` and ends at the queue's entry enables, pointers and counts.
+About 60% of the cycle (1.5 ns) is given to the compare and the write enable
+in the producer, and the rest (1.0 ns) to the lane rotation and the enables in
+the queue. In the stream stage a hit that passes straight through adds the
+decision outputs to the producer's part, as before this change.
 
 Micro-op cache
 --------------
@@ -656,9 +725,9 @@ interface                        direction                   contents
                                                              previous block); ``dec_pop`` takes it
 ``nfe_uoc_align_if`` (``str_*``) ``nfe_align`` to ``nfe_uoc`` for each decoded block, whether its last
                                                              instruction continues in the next block
-``nfe_uop_wr_if`` (monitor)      decoder output              decoded micro-ops as the skid buffer accepts
-                                                             them, which the build buffer collects
-``nfe_uop_wr_if`` (producer)     ``nfe_uoc`` to ``nfe_uopq`` streamed micro-ops, up to eight per cycle
+``nfe_uop_wr_if`` (monitor)      decoder output              decoded micro-ops as the decode-side register
+                                                             accepts them, which the build buffer collects
+``nfe_uopq_wr_if`` (producer)    ``nfe_uoc`` to ``nfe_uopq`` streamed micro-ops, up to eight per cycle
 ================================ =========================== ==============================================
 
 Every block reaches ``nfe_align`` from the I-cache, hit or miss. ``nfe_align``

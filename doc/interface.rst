@@ -371,7 +371,8 @@ bit   event                    counted cycle
 5     predecode correction     a correction is applied
 6     redirect recovery        between a registered redirect and the next delivered micro-op
 7     FTQ full                 prediction stalls on a full FTQ, not counted during a debug halt
-8     queue full               a producer waits for room in the micro-op queue
+8     queue full               a producer holds a group of the block the queue expects and the
+                               queue's free entries do not cover it
 ===== ======================== ====================================================
 
 Reset
@@ -877,7 +878,7 @@ signal                         meaning in the cycle it is high
                                table (a hint outside the bit-exact definition)
 ``u_uoc_align_if.dec_pop``     the fetch path takes block ``dec_ftq_idx``, streamed by the
                                micro-op cache when ``dec_hit`` is high and decoded otherwise
-``u_uoc_wr_if.valid``          with ``u_uoc_wr_if.ready``, streamed micro-ops enter the queue
+``u_uoc_wr_if.valid``          streamed micro-ops enter the queue
 ============================== =================================================================
 
 ``s0_snap`` is the snapshot of the written block, so the first block written

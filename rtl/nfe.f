@@ -13,6 +13,7 @@ rtl/if/nfe_axi_rd_if.sv
 rtl/if/nfe_fetch_block_if.sv
 rtl/if/nfe_inst_if.sv
 rtl/if/nfe_uop_wr_if.sv
+rtl/if/nfe_uopq_wr_if.sv
 rtl/if/nfe_inval_if.sv
 rtl/if/nfe_uoc_lookup_if.sv
 rtl/if/nfe_uoc_align_if.sv

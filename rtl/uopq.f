@@ -1,1 +1,2 @@
+rtl/uopq/nfe_uopq_decode_stage.sv
 rtl/uopq/nfe_uopq.sv

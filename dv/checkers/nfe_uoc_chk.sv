@@ -30,7 +30,7 @@ module nfe_uoc_chk
     input ftq_idx_t dec_idx_i,
 
     input logic stream_valid_i,
-    input logic stream_ready_i,
+    input logic stream_write_i,
     input logic [UOPQ_IN_W-1:0] stream_uop_v_i,
     input ftq_idx_t stream_idx_i,
     input logic stream_block_end_i,
@@ -221,7 +221,7 @@ module nfe_uoc_chk
       if (out_keep_i && out_busy_i) open_q[kept_idx_q] <= 1'b1;
     end else begin
       if (pop && dec_hit_i) open_q[dec_idx_i] <= 1'b1;
-      if (stream_valid_i && stream_ready_i && stream_block_end_i) open_q[stream_idx_i] <= 1'b0;
+      if (stream_write_i && stream_block_end_i) open_q[stream_idx_i] <= 1'b0;
     end
     if (stream_valid_i) kept_idx_q <= stream_idx_i;
   end
@@ -240,7 +240,7 @@ module nfe_uoc_chk
 
   // a streamed write waits for the queue unchanged
   assert property (@(posedge clk_i) disable iff (rst_i)
-      stream_valid_i && !stream_ready_i && !redirect_valid_i |=> stream_valid_i || redirect_valid_i)
+      stream_valid_i && !stream_write_i && !redirect_valid_i |=> stream_valid_i || redirect_valid_i)
   else $error("nfe_uoc: stream write withdrawn");
 
   assert property (@(posedge clk_i) disable iff (rst_i) ev_miss_i == (pop && !dec_hit_i));
@@ -307,8 +307,8 @@ bind nfe_uoc nfe_uoc_chk #(
     .dec_pop_i(align.dec_pop),
     .dec_hit_i(align.dec_hit),
     .dec_idx_i(align.dec_ftq_idx),
-    .stream_valid_i(stream.valid),
-    .stream_ready_i(stream.ready),
+    .stream_valid_i(stream.held),
+    .stream_write_i(stream.valid),
     .stream_uop_v_i(stream.uop_v),
     .stream_idx_i(stream.ftq_idx),
     .stream_block_end_i(stream.block_end),

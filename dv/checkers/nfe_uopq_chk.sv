@@ -2,36 +2,38 @@ module nfe_uopq_chk
   import nfe_pkg::*;
 #(
     // verilator lint_off VARHIDDEN
-    parameter int unsigned FTQ_DEPTH = nfe_pkg::FTQ_DEPTH,
+    parameter int unsigned FTQ_DEPTH  = nfe_pkg::FTQ_DEPTH,
     // verilator lint_on VARHIDDEN
-    parameter int unsigned DEPTH     = UOPQ_DEPTH,
-    parameter int unsigned COUNT_W   = 6,
-    parameter int unsigned PTR_W     = 6
+    parameter int unsigned DEPTH      = UOPQ_DEPTH,
+    parameter int unsigned COUNT_W    = 6,
+    parameter int unsigned PTR_W      = 6,
+    parameter int unsigned IN_COUNT_W = 4
 ) (
     input logic clk_i,
     input logic rst_i,
     input logic flush_i,
     input ftq_idx_t flush_idx_i,
+    input logic dec_held_i,
     input logic dec_valid_i,
-    input logic dec_ready_i,
     input logic [UOPQ_IN_W-1:0] dec_uop_v_i,
     input ftq_idx_t dec_ftq_idx_i,
     input logic dec_block_end_i,
     input uop_t [UOPQ_IN_W-1:0] dec_uop_i,
+    input logic uoc_held_i,
     input logic uoc_valid_i,
-    input logic uoc_ready_i,
     input logic [UOPQ_IN_W-1:0] uoc_uop_v_i,
     input ftq_idx_t uoc_ftq_idx_i,
     input logic uoc_block_end_i,
     input uop_t [UOPQ_IN_W-1:0] uoc_uop_i,
+    input ftq_idx_t expect_i,
+    input logic [IN_COUNT_W-1:0] free_i,
+    input logic open_i,
     input logic [DELIVER_W-1:0] uop_valid_i,
     input uop_t [DELIVER_W-1:0] uop_i,
     input logic uop_ready_i,
     input logic [COUNT_W-1:0] count_i,
     input logic [PTR_W-1:0] head_i,
     input logic [PTR_W-1:0] tail_i,
-    input ftq_idx_t expect_i,
-    input logic stopped_i,
     input uop_t [DEPTH-1:0] entry_i
 );
 
@@ -72,8 +74,8 @@ module nfe_uopq_chk
     return rvc ? SPAN_W'(1) : SPAN_W'(2);
   endfunction
 
-  assign dec_take = dec_valid_i && dec_ready_i;
-  assign uoc_take = uoc_valid_i && uoc_ready_i;
+  assign dec_take = dec_valid_i;
+  assign uoc_take = uoc_valid_i;
 
   // reference occupancy and admission order
   always_comb begin
@@ -266,6 +268,28 @@ module nfe_uopq_chk
     if (watch_start) watch_tag_q <= tag_of(take_uop[pick_lane]);
   end
 
+  // credit rule of each producer
+  logic dec_expected;
+  logic uoc_expected;
+  logic dec_covered;
+  logic uoc_covered;
+  logic write_open;
+  logic write_quiet;
+  logic one_input;
+  logic no_overflow;
+  logic [IN_COUNT_W-1:0] free_ref;
+
+  assign dec_expected = !dec_valid_i || dec_ftq_idx_i == expect_i;
+  assign uoc_expected = !uoc_valid_i || uoc_ftq_idx_i == expect_i;
+  assign dec_covered = !dec_valid_i || ones(dec_uop_v_i) <= int'(free_i);
+  assign uoc_covered = !uoc_valid_i || ones(uoc_uop_v_i) <= int'(free_i);
+  assign write_open = !(dec_valid_i || uoc_valid_i) || open_i;
+  assign write_quiet = !(rst_i || flush_i) || !(dec_valid_i || uoc_valid_i);
+  assign one_input = !(dec_valid_i && uoc_valid_i);
+  assign no_overflow = occupancy_q + ones(take_v) <= int'(DEPTH);
+  assign free_ref = (int'(DEPTH) - int'(count_i) > int'(UOPQ_IN_W)) ?
+      IN_COUNT_W'(UOPQ_IN_W) : IN_COUNT_W'(int'(DEPTH) - int'(count_i));
+
 `ifdef FORMAL
   // the solver starts from an arbitrary state, so the first cycle is held in reset
   // verilator lint_off PROCASSINIT
@@ -276,14 +300,19 @@ module nfe_uopq_chk
 
   assume property (@(posedge clk_i) !first_cycle || rst_i);
 
-  // producers pack their lanes from lane 0
+  // producers pack their lanes from lane 0 and follow the credit rule
   assume property (@(posedge clk_i) rst_i || !dec_valid_i || (dec_uop_v_i & (dec_uop_v_i + 1'b1)) == '0);
   assume property (@(posedge clk_i) rst_i || !uoc_valid_i || (uoc_uop_v_i & (uoc_uop_v_i + 1'b1)) == '0);
+  assume property (@(posedge clk_i) dec_expected && uoc_expected);
+  assume property (@(posedge clk_i) dec_covered && uoc_covered);
+  assume property (@(posedge clk_i) write_open);
+  assume property (@(posedge clk_i) write_quiet);
+  assume property (@(posedge clk_i) one_input);
 
   // single-expression forms of the proof properties
+  assert property (@(posedge clk_i) rst_i || no_overflow);
   assert property (@(posedge clk_i) rst_i || count_i <= COUNT_W'(DEPTH));
   assert property (@(posedge clk_i) rst_i || occupancy_q == int'(count_i));
-  assert property (@(posedge clk_i) rst_i || !(dec_take && uoc_take));
   assert property (@(posedge clk_i) rst_i || !dec_take || dec_ftq_idx_i == expect_q);
   assert property (@(posedge clk_i) rst_i || !uoc_take || uoc_ftq_idx_i == expect_q);
   assert property (@(posedge clk_i) rst_i || &packed_ok);
@@ -294,15 +323,40 @@ module nfe_uopq_chk
   // invariants that close the induction
   assert property (@(posedge clk_i) rst_i || ring_ok);
   assert property (@(posedge clk_i) rst_i || expect_i == expect_q);
+  assert property (@(posedge clk_i) rst_i || free_i == free_ref);
   assert property (@(posedge clk_i) rst_i || !watch_q || watch_stored);
-  assert property (@(posedge clk_i) rst_i || fault_open_q == stopped_i);
+  assert property (@(posedge clk_i) rst_i || fault_open_q == !open_i);
 `else
+  // credit rule, one property each
+  a_write_expected :
+  assert property (@(posedge clk_i) disable iff (rst_i) dec_expected && uoc_expected)
+  else $error("nfe_uopq: write of block %0d, expected %0d", dec_valid_i ? dec_ftq_idx_i : uoc_ftq_idx_i, expect_i);
+  a_write_covered :
+  assert property (@(posedge clk_i) disable iff (rst_i) dec_covered && uoc_covered)
+  else $error("nfe_uopq: write of more micro-ops than the free count %0d", free_i);
+  a_write_open :
+  assert property (@(posedge clk_i) disable iff (rst_i) write_open)
+  else $error("nfe_uopq: write while closed after a fault");
+  a_write_quiet :
+  assert property (@(posedge clk_i) write_quiet)
+  else $error("nfe_uopq: write in reset or under a flushing redirect");
+  a_one_input :
+  assert property (@(posedge clk_i) disable iff (rst_i) one_input)
+  else $error("nfe_uopq: both inputs write block %0d", expect_i);
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (rst_i) no_overflow);
+
+  // a write comes from a held group, and the credit follows the count
+  assert property (@(posedge clk_i) disable iff (rst_i) dec_valid_i |-> dec_held_i);
+  assert property (@(posedge clk_i) disable iff (rst_i) uoc_valid_i |-> uoc_held_i);
+  a_free_matches :
+  assert property (@(posedge clk_i) disable iff (rst_i) free_i == free_ref);
+
   // queue never overflows and matches the reference count
   assert property (@(posedge clk_i) disable iff (rst_i) count_i <= COUNT_W'(DEPTH));
   assert property (@(posedge clk_i) disable iff (rst_i) occupancy_q == int'(count_i));
 
-  // one input per cycle, blocks admitted in FTQ order
-  assert property (@(posedge clk_i) disable iff (rst_i) !(dec_take && uoc_take));
+  // blocks admitted in FTQ order, each from one input
   assert property (@(posedge clk_i) disable iff (rst_i) dec_take |-> dec_ftq_idx_i == expect_q);
   assert property (@(posedge clk_i) disable iff (rst_i) uoc_take |-> uoc_ftq_idx_i == expect_q);
   a_dec_block_one_input :
@@ -319,6 +373,8 @@ module nfe_uopq_chk
   // a fault micro-op is the last correct-path micro-op until a flushing redirect
   a_fault_ends_stream :
   assert property (@(posedge clk_i) disable iff (rst_i) fault_open_q |-> !(dec_take || uoc_take));
+  a_fault_closes :
+  assert property (@(posedge clk_i) disable iff (rst_i) fault_open_q == !open_i);
   a_dec_fault_last_lane :
   assert property (@(posedge clk_i) disable iff (rst_i) dec_take |-> dec_after_fault == '0);
   a_uoc_fault_last_lane :
@@ -354,34 +410,36 @@ module nfe_uopq_chk
 endmodule
 
 bind nfe_uopq nfe_uopq_chk #(
-    .FTQ_DEPTH(FTQ_DEPTH),
-    .DEPTH    (DEPTH),
-    .COUNT_W  (COUNT_W),
-    .PTR_W    (PTR_W)
+    .FTQ_DEPTH (FTQ_DEPTH),
+    .DEPTH     (DEPTH),
+    .COUNT_W   (COUNT_W),
+    .PTR_W     (PTR_W),
+    .IN_COUNT_W(IN_COUNT_W)
 ) u_uopq_chk (
     .clk_i(clk_i),
     .rst_i(rst_i),
     .flush_i(flush_all),
     .flush_idx_i(redirect.ftq_idx),
+    .dec_held_i(dec.held),
     .dec_valid_i(dec.valid),
-    .dec_ready_i(dec.ready),
     .dec_uop_v_i(dec.uop_v),
     .dec_ftq_idx_i(dec.ftq_idx),
     .dec_block_end_i(dec.block_end),
     .dec_uop_i(dec.uop),
+    .uoc_held_i(uoc.held),
     .uoc_valid_i(uoc.valid),
-    .uoc_ready_i(uoc.ready),
     .uoc_uop_v_i(uoc.uop_v),
     .uoc_ftq_idx_i(uoc.ftq_idx),
     .uoc_block_end_i(uoc.block_end),
     .uoc_uop_i(uoc.uop),
+    .expect_i(expect_q),
+    .free_i(free_q),
+    .open_i(open_q),
     .uop_valid_i(uop_valid_o),
     .uop_i(uop_o),
     .uop_ready_i(uop_ready_i),
     .count_i(count_q),
     .head_i(head_q),
     .tail_i(tail_q),
-    .expect_i(expect_q),
-    .stopped_i(stopped_q),
     .entry_i(entry_q)
 );

@@ -8,12 +8,14 @@ module nfe_uopq_formal_top
     input logic redirect_valid,
     input logic redirect_flush_all,
     input ftq_idx_t redirect_ftq_idx,
+    input logic dec_held,
     input logic dec_valid,
     input logic [UOPQ_IN_W-1:0] dec_uop_v,
     input logic [UOPQ_IN_W-1:0] dec_mark,
     input logic [UOPQ_IN_W-1:0] dec_fault,
     input ftq_idx_t dec_ftq_idx,
     input logic dec_block_end,
+    input logic uoc_held,
     input logic uoc_valid,
     input logic [UOPQ_IN_W-1:0] uoc_uop_v,
     input logic [UOPQ_IN_W-1:0] uoc_mark,
@@ -23,14 +25,15 @@ module nfe_uopq_formal_top
     input logic uop_ready,
     output logic [DELIVER_W-1:0] uop_valid,
     output logic [DELIVER_W-1:0] uop_mark,
-    output logic dec_ready,
-    output logic uoc_ready,
+    output ftq_idx_t expect_idx,
+    output logic [$clog2(UOPQ_IN_W+1)-1:0] free,
+    output logic open,
     output logic ev_full,
     output logic ev_bubble
 );
   nfe_redirect_if u_redirect_if ();
-  nfe_uop_wr_if u_dec_if ();
-  nfe_uop_wr_if u_uoc_if ();
+  nfe_uopq_wr_if u_dec_if ();
+  nfe_uopq_wr_if u_uoc_if ();
 
   uop_t [DELIVER_W-1:0] uop;
 
@@ -64,16 +67,20 @@ module nfe_uopq_formal_top
     end
   end
 
+  // the producers follow the credit rule by the checker's assumptions
+  assign u_dec_if.held = dec_held;
   assign u_dec_if.valid = dec_valid;
   assign u_dec_if.uop_v = dec_uop_v;
   assign u_dec_if.ftq_idx = dec_ftq_idx;
   assign u_dec_if.block_end = dec_block_end;
+  assign u_uoc_if.held = uoc_held;
   assign u_uoc_if.valid = uoc_valid;
   assign u_uoc_if.uop_v = uoc_uop_v;
   assign u_uoc_if.ftq_idx = uoc_ftq_idx;
   assign u_uoc_if.block_end = uoc_block_end;
-  assign dec_ready = u_dec_if.ready;
-  assign uoc_ready = u_uoc_if.ready;
+  assign expect_idx = u_dec_if.expect_idx;
+  assign free = u_dec_if.free;
+  assign open = u_dec_if.open;
 
   for (genvar slot = 0; slot < DELIVER_W; slot++) begin : g_slot
     assign uop_mark[slot] = uop[slot].instr[0];

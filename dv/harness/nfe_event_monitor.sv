@@ -9,7 +9,7 @@ module nfe_event_monitor
     nfe_redirect_if redirect,
     nfe_ftq_ctrl_if ftq_ctrl,
     nfe_uoc_align_if uoc_align,
-    nfe_uop_wr_if uoc_wr,
+    nfe_uopq_wr_if uoc_wr,
     nfe_train_if train
 );
 
@@ -58,8 +58,8 @@ module nfe_event_monitor
     nfe_event_dpi_sample(FTQ_DEPTH, rst_i, bpu_ftq.s0_wr, 32'(bpu_ftq.s0_idx), 64'(bpu_ftq.s0_start),
                          bpu_ftq.s1_override,
                          redirect.valid, 32'(redirect.cause), 32'(redirect.ftq_idx), ftq_ctrl.tr_take,
-                         32'(ftq_ctrl.tr_idx), uoc_present, dec_pop, 32'(dec_idx), dec_hit, uoc_wr.valid,
-                         uoc_wr.ready, 32'($countones(uoc_wr.uop_v)), 32'(write_banks));
+                         32'(ftq_ctrl.tr_idx), uoc_present, dec_pop, 32'(dec_idx), dec_hit, uoc_wr.held,
+                         uoc_wr.valid, 32'($countones(uoc_wr.uop_v)), 32'(write_banks));
   end
 
 endmodule

@@ -117,8 +117,8 @@ module nfe_top
   nfe_fetch_block_if u_fetch_block_if ();
   nfe_inst_if u_inst_if ();
   nfe_uop_wr_if u_decode_wr_if ();
-  nfe_uop_wr_if u_queue_wr_if ();
-  nfe_uop_wr_if u_uoc_wr_if ();
+  nfe_uopq_wr_if u_queue_wr_if ();
+  nfe_uopq_wr_if u_uoc_wr_if ();
   nfe_inval_if u_inval_if ();
   nfe_uoc_lookup_if u_uoc_lookup_if ();
   nfe_uoc_align_if u_uoc_align_if ();
@@ -283,30 +283,12 @@ module nfe_top
       .uop(u_decode_wr_if.producer)
   );
 
-  // the skid register takes the queue admission off the ready path into decode and align
-  localparam int unsigned WRITE_W = UOPQ_IN_W * ($bits(uop_t) + 1) + FTQ_IDX_W + 1;
-
-  logic [WRITE_W-1:0] decode_write;
-  logic [WRITE_W-1:0] queue_write;
-
-  assign decode_write = {
-    u_decode_wr_if.uop_v, u_decode_wr_if.uop, u_decode_wr_if.ftq_idx, u_decode_wr_if.block_end
-  };
-  assign {u_queue_wr_if.uop_v, u_queue_wr_if.uop, u_queue_wr_if.ftq_idx, u_queue_wr_if.block_end} =
-      queue_write;
-
-  nfe_skid #(
-      .WIDTH(WRITE_W)
-  ) u_decode_skid (
+  nfe_uopq_decode_stage u_decode_stage (
       .clk_i(clk_i),
       .rst_i(rst_i),
-      .flush_i(u_redirect_if.valid && u_redirect_if.flush_all),
-      .in_valid_i(u_decode_wr_if.valid),
-      .in_ready_o(u_decode_wr_if.ready),
-      .in_data_i(decode_write),
-      .out_valid_o(u_queue_wr_if.valid),
-      .out_ready_i(u_queue_wr_if.ready),
-      .out_data_o(queue_write)
+      .redirect(u_redirect_if.unit),
+      .decode(u_decode_wr_if.uopq),
+      .queue(u_queue_wr_if.producer)
   );
 
   nfe_uoc #(

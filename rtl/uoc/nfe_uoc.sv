@@ -16,7 +16,7 @@ module nfe_uoc
     nfe_uoc_lookup_if.uoc lookup,
     nfe_uoc_align_if.uoc align,
     nfe_uop_wr_if.monitor build,
-    nfe_uop_wr_if.producer stream,
+    nfe_uopq_wr_if.producer stream,
     output logic ev_miss_o
 );
 

@@ -25,7 +25,7 @@ module nfe_uoc_stream
     // macro outputs, held while a block is in this stage
     input uoc_line_t [1:0][WAYS-1:0] rdata_i,
 
-    nfe_uop_wr_if.producer stream,
+    nfe_uopq_wr_if.producer stream,
 
     output logic busy_o,
     output logic done_o,
@@ -146,7 +146,24 @@ module nfe_uoc_stream
     end
   end
 
-  assign stream.valid = cur_valid && !redirect.valid && !rst_i;
+  // queue credit, from the registers alone while the stage is busy, because a new block is taken
+  // on done_o. The free count saturates at a full group.
+  logic credit;
+  logic full_credit;
+  logic [BLOCK_UOP_W-1:0] held_left;
+  logic held_write;
+  logic load_write;
+
+  assign credit = !redirect.valid && !rst_i && stream.open;
+  assign full_credit = (32'(stream.free) >= STREAM_W);
+  assign held_left = count_q - {1'b0, group_q, 3'd0};
+  assign held_write = busy_q && credit && (idx_q == stream.expect_idx) &&
+      (full_credit || (held_left <= BLOCK_UOP_W'(stream.free)));
+  assign load_write = load_i && !busy_q && credit && (load_idx_i == stream.expect_idx) &&
+      (full_credit || (load_count_i <= BLOCK_UOP_W'(stream.free)));
+
+  assign stream.held = cur_valid && !redirect.valid && !rst_i;
+  assign stream.valid = held_write || load_write;
   assign stream.uop_v = lane_v;
   assign stream.uop = lane_uop;
   assign stream.ftq_idx = cur_idx;
@@ -154,10 +171,8 @@ module nfe_uoc_stream
 
   logic accept;
 
-  assign accept = stream.valid && stream.ready;
-  // from the registers alone, because a new block is taken on this signal
-  assign done_o = busy_q && !redirect.valid && !rst_i && stream.ready &&
-      ({1'b0, count_q} <= {2'b0, group_q, 3'd0} + 6'(STREAM_W));
+  assign accept = stream.valid;
+  assign done_o = held_write && ({1'b0, count_q} <= {2'b0, group_q, 3'd0} + 6'(STREAM_W));
   assign load_done_o = load_i && !busy_q && accept && group_end;
 
   always_ff @(posedge clk_i) begin

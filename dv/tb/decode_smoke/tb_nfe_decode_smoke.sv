@@ -66,7 +66,8 @@ module tb_nfe_decode_smoke
   nfe_inst_if inst ();
   nfe_correction_if correction ();
   nfe_uop_wr_if dec_wr ();
-  nfe_uop_wr_if uoc_wr ();
+  nfe_uopq_wr_if queue_wr ();
+  nfe_uopq_wr_if uoc_wr ();
 
   logic [DELIVER_W-1:0] uop_valid;
   uop_t [DELIVER_W-1:0] uop;
@@ -94,13 +95,21 @@ module tb_nfe_decode_smoke
       .uop(dec_wr.producer)
   );
 
+  nfe_uopq_decode_stage u_decode_stage (
+      .clk_i(clk),
+      .rst_i(rst),
+      .redirect(redirect.unit),
+      .decode(dec_wr.uopq),
+      .queue(queue_wr.producer)
+  );
+
   nfe_uopq #(
       .FTQ_DEPTH(DEPTH)
   ) u_uopq (
       .clk_i(clk),
       .rst_i(rst),
       .redirect(redirect.unit),
-      .dec(dec_wr.uopq),
+      .dec(queue_wr.uopq),
       .uoc(uoc_wr.uopq),
       .uop_valid_o(uop_valid),
       .uop_o(uop),
@@ -125,18 +134,23 @@ module tb_nfe_decode_smoke
   int hits;
   int hit_straddles;
 
-  // otherwise the second input offers writes for an index the queue never expects, which must wait
+  // otherwise the second input holds a group of an index the queue never expects
   logic uoc_offer;
+
+  // streamed groups are written by the credit rule
+  assign uoc_wr.valid = stream_offer && !rst && !(redirect.valid && redirect.flush_all) &&
+      uoc_wr.open && (uoc_wr.ftq_idx == uoc_wr.expect_idx) &&
+      ($countones(uoc_wr.uop_v) <= int'(uoc_wr.free));
 
   function automatic void drive_stream();
     if (stream_offer) begin
-      uoc_wr.valid = 1'b1;
+      uoc_wr.held = 1'b1;
       uoc_wr.uop_v = stream_q[0].uop_v;
       uoc_wr.uop = stream_q[0].uop;
       uoc_wr.ftq_idx = stream_q[0].idx;
       uoc_wr.block_end = stream_q[0].block_end;
     end else begin
-      uoc_wr.valid = uoc_offer;
+      uoc_wr.held = uoc_offer;
       uoc_wr.uop_v = 8'h03;
       uoc_wr.uop = '0;
       uoc_wr.ftq_idx = ftq_idx_t'(DEPTH + 1);
@@ -905,7 +919,7 @@ module tb_nfe_decode_smoke
 
       // sample
       take = current_valid && blk.ready;
-      if (stream_offer && uoc_wr.ready) void'(stream_q.pop_front());
+      if (uoc_wr.valid) void'(stream_q.pop_front());
       if (ev_full) full_cycles++;
       if (trace) begin
         if (current_valid)
@@ -995,7 +1009,7 @@ module tb_nfe_decode_smoke
       stream_offer = (stream_q.size() > 0);
       drive_stream();
       #3;
-      if (stream_offer && uoc_wr.ready) void'(stream_q.pop_front());
+      if (uoc_wr.valid) void'(stream_q.pop_front());
       for (int slot = 0; slot < DELIVER_W; slot++) begin
         if (uop_valid[slot]) begin
           if (expected.size() == 0) begin

@@ -19,7 +19,7 @@ module tb_uoc
   nfe_uoc_lookup_if lookup_if ();
   nfe_uoc_align_if align_if ();
   nfe_uop_wr_if build_if ();
-  nfe_uop_wr_if stream_if ();
+  nfe_uopq_wr_if stream_if ();
 
   nfe_uoc #(
       .UOC_SETS(UOC_SETS)
@@ -593,7 +593,12 @@ module tb_uoc
   logic s_valid;
   logic s_straddle;
   ftq_idx_t s_idx;
-  logic stream_ready;
+
+  localparam int unsigned FREE_W = $clog2(UOPQ_IN_W + 1);
+
+  logic queue_open;
+  ftq_idx_t queue_expect;
+  logic [FREE_W-1:0] queue_free;
   logic b_valid;
   logic [UOPQ_IN_W-1:0] b_v;
   uop_t [UOPQ_IN_W-1:0] b_uop;
@@ -604,7 +609,9 @@ module tb_uoc
   assign align_if.str_valid = s_valid;
   assign align_if.str_ftq_idx = s_idx;
   assign align_if.str_straddle = s_straddle;
-  assign stream_if.ready = stream_ready;
+  assign stream_if.open = queue_open;
+  assign stream_if.expect_idx = queue_expect;
+  assign stream_if.free = queue_free;
   assign build_if.valid = b_valid;
   assign build_if.ready = 1'b1;
   assign build_if.uop_v = b_v;
@@ -672,7 +679,9 @@ module tb_uoc
     rep_all = 0;
     pop = 0;
     s_valid = 0;
-    stream_ready = 0;
+    queue_open = 0;
+    queue_expect = '0;
+    queue_free = '0;
     b_valid = 0;
     b_v = '0;
     b_uop = '0;
@@ -950,7 +959,9 @@ module tb_uoc
     // micro-op queue: the oldest block goes first, from either path
     if (!rst && order.size() > 0 && !(r_valid && r_flush_all)) begin
       if (order_hit[0]) begin
-        stream_ready = chance(p_ready) && (stream_if.ftq_idx == ftq_idx_t'(order[0].idx));
+        queue_open = 1;
+        queue_expect = ftq_idx_t'(order[0].idx);
+        queue_free = chance(p_ready) ? FREE_W'(UOPQ_IN_W) : '0;
       end else if (dec_stall > 0 || dec_wait > 0) begin
         if (dec_wait > 0) dec_wait--;
         if (dec_stall > 0) dec_stall--;
@@ -976,7 +987,7 @@ module tb_uoc
       end
     end
 
-    if (stream_if.valid) begin
+    if (stream_if.held) begin
       bit known;
       known = 0;
       foreach (order[i])
@@ -987,7 +998,7 @@ module tb_uoc
 
     #1;
 
-    if (stream_if.valid && stream_ready) begin
+    if (stream_if.valid) begin
       for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
         if (stream_if.uop_v[lane]) begin
           if (order_pos >= order[0].count) begin
@@ -1602,7 +1613,7 @@ module tb_uoc
     rep_valid = 0;
     pop = 0;
     s_valid = 0;
-    stream_ready = 0;
+    queue_open = 0;
     b_valid = 0;
     repeat (3) @(posedge clk);
     @(negedge clk);
