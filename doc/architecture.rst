@@ -485,15 +485,15 @@ the block after the one it names.
 The decode-side register holds one group from ``nfe_decode``. It is ready for
 the next group when it is empty or writes its group in the cycle, and it
 compares the registered FTQ index and group size, so its ready depends on flops
-alone. The register adds one cycle to the redirect path through the decoder. The stream
-stage compares its registered block while it holds one, and the block of the
+alone. The register adds one cycle to the redirect path through the decoder.
+The stream stage compares its registered block while it holds one, and the block of the
 decision when a hit passes straight through. Its ``done_o`` to the decision
 stage comes from the registered compare alone, so the loop from the decision
 through the stream stage back into the decision is cut at the queue flops.
 
 The event queue full (bit 8) is counted when a producer holds a group of the
-expected block that ``free`` does not cover, while the queue is open and no
-flushing redirect is applied.
+expected block that ``free`` does not cover and no flushing redirect is
+applied.
 
 Once a fault micro-op is written, ``open`` stays low until a redirect of the
 back end empties the queue. ``nfe_align`` holds the blocks behind a fetch
@@ -517,14 +517,18 @@ sees every write lane and no output slot sees every entry.
 Timing
 ~~~~~~
 
-The credit compare is the one path that crosses the boundary of the queue
-within a cycle. It starts at the queue flops (``expect_idx``, ``free``,
-``open``) and the producer registers, runs through the producer's compare to
-its ``valid`` and ends at the queue's entry enables, pointers and counts.
-About 60% of the cycle (1.5 ns) is given to the compare and the write enable
-in the producer, and the rest (1.0 ns) to the lane rotation and the enables in
-the queue. In the stream stage a hit that passes straight through adds the
-decision outputs to the producer's part, as before this change.
+The credit compare is an exception to the rule for signals between units (see
+Memories and timing). The path starts at the queue flops (``expect_idx``,
+``free``, ``open``) and the producer registers, runs through the producer's
+compare to its ``valid`` and ends at the entry enables, pointers and counts of
+the queue. The producer has 60% of the cycle (1,500 ps from the queue flops,
+of which 200 ps reach its input) for the compare and the write enable, and the
+queue has 1,000 ps from ``valid`` to its flops. ``syn/units/nfe_uopq.sdc``
+sets these budgets on the ports of the queue. Synthesized alone at the slow
+corner, the queue's part takes 673 ps, from ``valid`` of the micro-op cache to
+the free count. When a hit passes straight
+through the stream stage, the compare starts at the decision outputs instead
+of at registers, so the decision must leave time for it.
 
 Micro-op cache
 --------------

@@ -186,6 +186,19 @@ induction did not finish in 12 minutes, so the miter is not kept, the row is
 recorded as ``survived`` and it is listed among the known issues of the
 README.
 
+The seventh draw added rows 124 to 133 after the micro-op queue moved to
+credit admission. The new files of the queue (``rtl/uopq`` and ``rtl/if``) are
+not read by the script, so the draw covers the statements of
+``nfe_uoc_stream.sv`` that the change added or rewrote:
+
+.. code-block:: text
+
+   DRAW_MATCH='^rtl/uoc/nfe_uoc_stream\.sv:(assign (credit|full_credit|held_left|held_write|load_write|stream\.held|stream\.valid|done_o) =|\(full_credit \|\|)' \
+     dv/mutants/draw.sh 20
+
+Its 10 eligible lines were 9 control lines and 1 datapath line, so the draw
+took all of them.
+
 Table
 -----
 

@@ -30,7 +30,7 @@ module nfe_uopq
   localparam int unsigned SUM_W = PTR_W + 1;
 
   if (DEPTH % BANKS != 0 || ROWS < 2) begin : g_depth_check
-    $error("nfe_uopq: DEPTH %0d is not a multiple of %0d rows of at least two", DEPTH, BANKS);
+    $error("nfe_uopq: DEPTH %0d must be a multiple of %0d with at least two rows", DEPTH, BANKS);
   end
 
   uop_t [ROWS-1:0][BANKS-1:0] entry_q;

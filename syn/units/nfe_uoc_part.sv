@@ -77,8 +77,11 @@ module nfe_uoc_part
     input logic build_block_end_i,
 
     // streamed writes
+    input ftq_idx_t stream_expect_idx_i,
+    input logic [$clog2(UOPQ_IN_W+1)-1:0] stream_free_i,
+    input logic stream_open_i,
+    output logic stream_held_o,
     output logic stream_valid_o,
-    input logic stream_ready_i,
     output logic [UOPQ_IN_W-1:0] stream_uop_v_o,
     output uop_t [UOPQ_IN_W-1:0] stream_uop_o,
     output ftq_idx_t stream_ftq_idx_o,
@@ -93,7 +96,7 @@ module nfe_uoc_part
   nfe_uoc_lookup_if u_lookup_if ();
   nfe_uoc_align_if u_align_if ();
   nfe_uop_wr_if u_build_if ();
-  nfe_uop_wr_if u_stream_if ();
+  nfe_uopq_wr_if u_stream_if ();
 
   // csr file
   assign u_csr_if.enable = csr_enable_i;
@@ -162,8 +165,11 @@ module nfe_uoc_part
   assign u_build_if.block_end = build_block_end_i;
 
   // streamed writes
+  assign u_stream_if.expect_idx = stream_expect_idx_i;
+  assign u_stream_if.free = stream_free_i;
+  assign u_stream_if.open = stream_open_i;
+  assign stream_held_o = u_stream_if.held;
   assign stream_valid_o = u_stream_if.valid;
-  assign u_stream_if.ready = stream_ready_i;
   assign stream_uop_v_o = u_stream_if.uop_v;
   assign stream_uop_o = u_stream_if.uop;
   assign stream_ftq_idx_o = u_stream_if.ftq_idx;

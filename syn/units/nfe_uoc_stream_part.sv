@@ -46,8 +46,11 @@ module nfe_uoc_stream_part
     input uoc_line_t [1:0][WAYS-1:0] rdata_i,
 
     // streamed writes
+    input ftq_idx_t stream_expect_idx_i,
+    input logic [$clog2(UOPQ_IN_W+1)-1:0] stream_free_i,
+    input logic stream_open_i,
+    output logic stream_held_o,
     output logic stream_valid_o,
-    input logic stream_ready_i,
     output logic [UOPQ_IN_W-1:0] stream_uop_v_o,
     output uop_t [UOPQ_IN_W-1:0] stream_uop_o,
     output ftq_idx_t stream_ftq_idx_o,
@@ -61,7 +64,7 @@ module nfe_uoc_stream_part
 );
 
   nfe_redirect_if u_redirect_if ();
-  nfe_uop_wr_if u_stream_if ();
+  nfe_uopq_wr_if u_stream_if ();
 
   // redirect
   assign u_redirect_if.valid = redirect_valid_i;
@@ -84,8 +87,11 @@ module nfe_uoc_stream_part
   assign u_redirect_if.halted = redirect_halted_i;
 
   // streamed writes
+  assign u_stream_if.expect_idx = stream_expect_idx_i;
+  assign u_stream_if.free = stream_free_i;
+  assign u_stream_if.open = stream_open_i;
+  assign stream_held_o = u_stream_if.held;
   assign stream_valid_o = u_stream_if.valid;
-  assign u_stream_if.ready = stream_ready_i;
   assign stream_uop_v_o = u_stream_if.uop_v;
   assign stream_uop_o = u_stream_if.uop;
   assign stream_ftq_idx_o = u_stream_if.ftq_idx;

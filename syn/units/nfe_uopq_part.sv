@@ -29,17 +29,22 @@ module nfe_uopq_part
     input logic redirect_sfence_rs2_zero_i,
     input logic redirect_halted_i,
 
+    // credit to both producers
+    output ftq_idx_t expect_idx_o,
+    output logic [$clog2(UOPQ_IN_W+1)-1:0] free_o,
+    output logic open_o,
+
     // decoder writes
+    input logic dec_held_i,
     input logic dec_valid_i,
-    output logic dec_ready_o,
     input logic [UOPQ_IN_W-1:0] dec_uop_v_i,
     input uop_t [UOPQ_IN_W-1:0] dec_uop_i,
     input ftq_idx_t dec_ftq_idx_i,
     input logic dec_block_end_i,
 
     // micro-op cache writes
+    input logic uoc_held_i,
     input logic uoc_valid_i,
-    output logic uoc_ready_o,
     input logic [UOPQ_IN_W-1:0] uoc_uop_v_i,
     input uop_t [UOPQ_IN_W-1:0] uoc_uop_i,
     input ftq_idx_t uoc_ftq_idx_i,
@@ -53,8 +58,8 @@ module nfe_uopq_part
 );
 
   nfe_redirect_if u_redirect_if ();
-  nfe_uop_wr_if u_dec_if ();
-  nfe_uop_wr_if u_uoc_if ();
+  nfe_uopq_wr_if u_dec_if ();
+  nfe_uopq_wr_if u_uoc_if ();
 
   // redirect
   assign u_redirect_if.valid = redirect_valid_i;
@@ -76,17 +81,22 @@ module nfe_uopq_part
   assign u_redirect_if.sfence_rs2_zero = redirect_sfence_rs2_zero_i;
   assign u_redirect_if.halted = redirect_halted_i;
 
+  // credit, the same flops for both producers
+  assign expect_idx_o = u_dec_if.expect_idx;
+  assign free_o = u_dec_if.free;
+  assign open_o = u_dec_if.open;
+
   // decoder writes
+  assign u_dec_if.held = dec_held_i;
   assign u_dec_if.valid = dec_valid_i;
-  assign dec_ready_o = u_dec_if.ready;
   assign u_dec_if.uop_v = dec_uop_v_i;
   assign u_dec_if.uop = dec_uop_i;
   assign u_dec_if.ftq_idx = dec_ftq_idx_i;
   assign u_dec_if.block_end = dec_block_end_i;
 
   // micro-op cache writes
+  assign u_uoc_if.held = uoc_held_i;
   assign u_uoc_if.valid = uoc_valid_i;
-  assign uoc_ready_o = u_uoc_if.ready;
   assign u_uoc_if.uop_v = uoc_uop_v_i;
   assign u_uoc_if.uop = uoc_uop_i;
   assign u_uoc_if.ftq_idx = uoc_ftq_idx_i;
