@@ -197,7 +197,15 @@ not read by the script, so the draw covers the statements of
      dv/mutants/draw.sh 20
 
 Its 10 eligible lines were 9 control lines and 1 datapath line, so the draw
-took all of them.
+took all of them. Six rows are killed by ``tb-uoc`` at 16 sets with seed 1.
+``tb-uoc`` offers the stream stage a free count of zero or eight only, so the
+rows that change the size compare or the open flag need the harness. Rows 127
+(a held block of more than eight micro-ops never written) and 129 (a write in
+reset, caught by the queue checker) are killed by the default harness run, and
+row 131 (a block passing straight through waits a cycle when the free count is
+short of eight) by the hit latency of a random run. Row 133 makes the second
+group of a block wait for a free count of eight. It only delays that group,
+breaks no check and is recorded as ``survived``.
 
 Table
 -----

@@ -225,6 +225,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | `--random 20000 --seed 41 --ready 70 --resolve 8:40 --expect-hit-latency 5`, the same run without the latency check in the sweeps, and `--random 5000 --seed 34 --resolve 1:6 --redirect-pairs 15` fail the harness's check of `arprot` bit 0 | a fill read issued 3 cycles after `priv_i` changed from U to M mode (cycles 38721 and 4831) carries bit 0 of the privilege before the change, while the harness accepts the old privilege for 2 cycles only. The specification does not say which privilege a read carries when its fill buffer was allocated before a privilege change, and this has not been decided. The first run passes its latency check up to that cycle |
 | mutant row 93 of the micro-op cache build survives | it ages a line in every cycle of the write phase, which changes only which lines stay resident. Its test, the harness on `sw/uoc_half.elf` with `--expect-hit-rate 95`, killed row 84 (a clear of the victim's window in cycles without a line write) in CI but not row 93. Rows 94, 98 and 106 are killed and rows 87 and 107 proved equivalent; see the mutation-testing document, section Line metadata and line fill |
+| mutant row 133 of the stream stage's credit compare survives | it counts the group already written into the size of a block's second group, so that group waits for a free count of eight. The fault only delays the second group of a hit block of more than eight micro-ops and breaks no check. Rows 124 to 132 are killed; see Drawing in the mutation-testing document |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
 
