@@ -408,7 +408,7 @@ builds start first.
 Results
 -------
 
-The table holds 115 rows, 58 of control and 57 of datapath lines.
+The table holds 125 rows, 67 of control and 58 of datapath lines.
 
 ======= ======= ====== ======== ========== ======== ========
 unit    control data   killed   equivalent waived   survived
@@ -419,8 +419,8 @@ ctrl    4       2      5        0          1        0
 decode  12      17     28       0          0        1
 fetch   5       3      8        0          0        0
 ftq     1       0      1        0          0        0
-uoc     25      24     45       3          0        1
-total   58      57     106      5          2        2
+uoc     34      25     54       3          0        2
+total   67      58     115      5          2        3
 ======= ======= ====== ======== ========== ======== ========
 
 The first full run of the table took 44 minutes 28 seconds with
