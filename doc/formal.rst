@@ -35,7 +35,9 @@ depth. The micro-op cache proof is bounded, and its properties hold for the
 first 8 cycles after reset only. For k-induction, k is the number of steps in
 both the base case and the induction step. Run times are those printed by
 ``make formal`` in the clean-clone run of ``.ci/run`` named in the README,
-where the five proofs share the 8-core machine with lint and elaboration.
+where the five proofs share the 8-core machine with lint and elaboration. The
+uopq time is from a run of the proof alone beside ``make test`` on the same
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -71,12 +73,13 @@ where the five proofs share the 8-core machine with lint and elaboration.
      - PASS
      - 5 s
    * - ``uopq``
-     - occupancy, admission order, presentation, followed micro-op
-     - ``DEPTH`` 14
+     - occupancy, credit rule, admission order, presentation, followed
+       micro-op
+     - ``DEPTH`` 24
      - smtbmc yices, k-induction
      - unbounded (k = 4)
      - PASS
-     - 41 s
+     - 125 s
    * - ``uoc``
      - micro-op cache inclusion: no hit on a window whose line was reported
        since its lookup, no valid window naming a reported line, none after
@@ -91,12 +94,12 @@ where the five proofs share the 8-core machine with lint and elaboration.
 A power-of-two and a non-power-of-two FTQ depth are both proved, because the
 ring pointers wrap at ``FTQ_DEPTH - 1`` rather than at a power of two.
 
-The queue is proved at ``DEPTH`` 14 instead of its build size of 48
-(``UOPQ_DEPTH``). 14 is the smallest depth at which a full 8-wide write can be
-taken in the same cycle as a 6-wide delivery (6 entries held and 8 free). A
-cover of that cycle is unreachable at depth 12. Because 14 is not a power of
-two, a write position that is not wrapped fails the proof, whereas at 16 the
-truncated position would equal the wrapped one. ``FTQ_DEPTH`` is left at 48,
+The queue is proved at ``DEPTH`` 24 instead of its build size of 48
+(``UOPQ_DEPTH``). The banked storage needs a multiple of eight with at least
+two rows, and 24 is the smallest such depth that is not a power of two. A write
+position or row that is not wrapped therefore fails the proof, whereas at 16
+the truncated position would equal the wrapped one. At 24 a full 8-wide write
+can also be taken in the same cycle as a 6-wide delivery. ``FTQ_DEPTH`` is left at 48,
 because the FTQ index has a fixed width of 6 bits and a smaller FTQ depth does
 not shrink the model.
 
@@ -185,7 +188,7 @@ the training pointer, with a lap bit to tell a full queue from an empty one.
        count of micro-ops taken minus micro-ops delivered.
      - ``nfe_uopq_chk``
      - unnamed, first two of the file
-   * - At most one input is taken per cycle, and a block is admitted only when
+   * - At most one input writes per cycle, and a block is admitted only when
        its FTQ index is the one after the last complete block.
      - ``nfe_uopq_chk``
      - unnamed, admission group
@@ -219,6 +222,9 @@ nfe_ftq     a redirect names an entry between commit and fetch, and no commit of
             the same cycle lies past the named instruction
 nfe_ftq     commits name entries between commit and fetch, in program order
 nfe_uopq    the lanes of each input are packed from lane 0
+nfe_uopq    each producer writes only by the credit rule: the expected FTQ index,
+            a free count that covers the group, the queue open, no reset or
+            flushing redirect, and never both producers in one cycle
 =========== ==================================================================
 
 Some properties are not inductive on their own and are proved together with a
@@ -274,11 +280,11 @@ are counted from the reset cycle, which is cycle 0.
    * - ``uopq``
      - write index not wrapped at ``DEPTH``
      - UNKNOWN
-     - followed micro-op not stored at its position, cycle 5
+     - write pointer disagrees with head and count, cycle 5
    * - ``uopq``
-     - micro-op cache input not held off while the decoder is taken
+     - banks below the head bank read the head row instead of the next one
      - FAIL
-     - both inputs taken in one cycle, cycle 2
+     - followed micro-op not in its slot, cycle 3
 
 Not proved
 ----------
@@ -292,7 +298,7 @@ Not proved
 - FTQ entry contents and read ports (start, prediction, metadata, snapshot and
   the s1 bypass) are left to simulation. Only the pointers are proved.
 - The FTQ is proved at depths 16 and 20, not at the build size of 48 or at 64.
-- The micro-op queue is proved at a depth of 14, not at its build size of 48.
+- The micro-op queue is proved at a depth of 24, not at its build size of 48.
 - The uopq proof carries one payload bit per micro-op, so it shows that
   micro-ops keep their place but not that every field is copied intact. Field
   integrity is checked by the concurrent form in simulation.

@@ -6,7 +6,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -G DEPTH=16 --top nfe_uopq_formal_top nfe_pkg.sv nfe_redirect_if.sv nfe_uopq_wr_if.sv nfe_uopq.sv nfe_uopq_chk.sv nfe_uopq_formal_top.sv
+read_slang -DFORMAL -G DEPTH=24 --top nfe_uopq_formal_top nfe_pkg.sv nfe_redirect_if.sv nfe_uopq_wr_if.sv nfe_uopq.sv nfe_uopq_chk.sv nfe_uopq_formal_top.sv
 prep -top nfe_uopq_formal_top
 setundef -undriven -anyseq
 
