@@ -96,7 +96,7 @@ module nfe_decode
     );
   end
 
-  // the skid ready is a flop, so stage 2 moves only with it and the ready path stops here
+  // the ready of the queue register comes from flops, so the ready path stops at stage 2
   assign flush_all = redirect.valid && redirect.flush_all;
   // an empty stage fills only while the carry register is empty or leaves, so that a waiting write
   // stays the same

@@ -139,16 +139,16 @@ high and no mispredict.
 | --- | --- | --- | --- |
 | sustained micro-ops per cycle, 8-instruction blocks, always ready | 5.4 | 5.99 | `--elf sw/bb8.elf --seed 1 --ready 100 --expect-delivery 5.4` |
 | sustained micro-ops per cycle, taken branch every 4 instructions | 3.7 | 3.99 | `--elf sw/bb4.elf --seed 1 --ready 100 --expect-delivery 3.7` |
-| sustained micro-ops per cycle, 128 taken blocks of 4 and of 8 instructions | 3.7, 5.4 | 3.99, 4.55. The 8-instruction loop does not fit. Its 257 lines fall in the 32 even sets, 8 lines to a set of 6 ways, so at most 193 lines (75%) stay resident, and 49.78% of its blocks were streamed | `--elf sw/bb4_128.elf --seed 1 --ready 100 --upc-target 3.7`, `sw/bb8_128.elf` likewise |
+| sustained micro-ops per cycle, 128 taken blocks of 4 and of 8 instructions | 3.7, 5.4 | 3.99, 4.63. The 8-instruction loop does not fit. Its 257 lines fall in the 32 even sets, 8 lines to a set of 6 ways, so at most 193 lines (75%) stay resident, and 49.75% of its blocks were streamed | `--elf sw/bb4_128.elf --seed 1 --ready 100 --upc-target 3.7`, `sw/bb8_128.elf` likewise |
 | sustained micro-ops per cycle, 200 and 576 taken blocks of 4 instructions | 3.7 | 3.96, 3.27. The 576-block loop does not fit. It needs 577 lines of the 384 that the cache has, 9 or 10 to a set, so at most 384 lines (67%) stay resident, and 43.87% of its blocks were streamed | `sw/bb4_200.elf`, `sw/bb4_576.elf` with `--seed 1 --ready 100` |
 | micro-ops per cycle, 128 blocks of 4 with one mispredicted branch per iteration | result only | 2.90 | `--elf sw/bb4_128_mispredict.elf --seed 1 --ready 100 --expect-hit-latency 5` |
 | prediction bubbles per taken block predicted by the micro-BTB | 0 | 0 (max 0) on every run | all runs, e.g. `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | prediction bubbles per taken block predicted by the main BTB only, direction from TAGE or not | at most 1 | 1.0 (max 1) on every run | same |
 | successor-table hits | result only | 15,206 (bb4_128), 18,474 (bb4_576), 6,617 (succ_chain) | the kernel lines above and `--elf obj/cases/succ_chain.elf --seed 1 --ready 100` |
 | redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 699 of calltree, all 533, 467, 139, 105, 85, 95 and 417 of the seven random lines with `--expect-hit-latency 5`, all 392 of the seed 41 line, all 599 of `redirect_meets_training`). `uoc_hit_itlb_walk` counts 225 hit redirects apart, whose first block waited for a walk (up to 23 cycles) | bb4_128_mispredict line above, calltree, the random lines with `--expect-hit-latency 5`, `--elf obj/cases/uoc_hit_itlb_walk.elf --seed 1 --expect-hit-latency 5`, `--elf obj/cases/redirect_meets_training.elf --seed 1 --ready 100 --expect-hit-latency 5` |
-| redirect to first micro-op, I-cache and decoder, line present | 8 cycles | 7 (calltree min and most often) | calltree |
+| redirect to first micro-op, I-cache and decoder, line present | 8 cycles | 8 (calltree min and most often) | calltree |
 | micro-op cache hit rate, footprint half the capacity, with the lines it needs when every window is packed six micro-ops to a line | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass, 289 lines); 93.41% and 92.16% with random entry offsets and 8- and 4-instruction blocks (325 lines with three sets over six, and 397 lines, more than the cache has); 38.23% on a straight loop of 32-bit instructions with its head at byte 4 of a window (289 lines); 97.45% on RVC-dense windows with fused pairs (266 lines) | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf`, `obj/cases/uoc_half_straight_head4.elf`, `obj/cases/uoc_half_rvc_fused.elf` likewise |
-| micro-ops per cycle, RVC-dense straight loop in which every block completes a 32-bit instruction begun on parcel 15 of the block before | result only | 4.290, against 3.770 while such an instruction took a decode group of its own. Sustained delivery 4.570 against 3.975. The micro-op cache streamed 34.03% of the blocks in both | `--elf obj/cases/decode_straddle_groups.elf --seed 1 --ready 100` |
+| micro-ops per cycle, RVC-dense straight loop in which every block completes a 32-bit instruction begun on parcel 15 of the block before | result only | 4.207, against 3.770 while such an instruction took a decode group of its own. Sustained delivery 4.471 against 3.975. The micro-op cache streamed 34.03% of the blocks in both | `--elf obj/cases/decode_straddle_groups.elf --seed 1 --ready 100` |
 | branch MPKI, calltree | result only | 22.2 (39.7 with the bimodal base alone) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | branch MPKI, switch dispatch and function-table calls | result only | 43.1, mostly indirect calls of which half are random | `--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70` |
 | micro-ops per cycle, calltree | result only | 0.98 | calltree |
@@ -219,7 +219,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | --- | --- |
 | micro-op cache hit rate 93.41% and 92.16% on the half-capacity kernels with random entry offsets (target 95%) | sets that the loop overfills, and a footprint of 4-instruction blocks that needs more lines than the cache has while a line holds micro-ops of one window only. No window of these kernels is built by two blocks, so the fill of a chain's last line leaves both figures unchanged; listed as failing runs |
 | micro-op cache hit rate 38.23% on `uoc_half_straight_head4` (`--elf obj/cases/uoc_half_straight_head4.elf --seed 1 --ready 100 --expect-hit-rate 95`, target 95%; the loop needs 289 lines) | every block of the loop falls through to the next, and a fall-through block after a decoded block that does not straddle into it is decoded too, so one miss takes the rest of a pass to the decoder. Looking such a block up at its start, once the straddle report of the decoded block is known, raised the figure to 90.02%, but failed the random run of seed 3 of `tb-uoc` at 64 and 16 sets: at cycle 136 block 35 at 0x2000 hit after the decoded block 34 and streamed the micro-ops of a window built at cycle 88 (0x688c0b03 at 0x2000) where the bench's model expects 0x7d41, with no fence, context change or I-cache report of that line between. Not analysed further, so the rule was not changed. In the 90.02% run the same nine blocks, all in sets 2 to 18 that hold three of the loop's windows of two lines, missed in every pass until cycle 8,500, because the fill of their window's last line did not take place and the append took a third way. Listed as a failing run |
-| sustained delivery of 3.27 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.55 on 128 blocks of 8 with gaps, two loops that do not fit the micro-op cache (targets 3.7 and 5.4) | the loops need 577 lines and 257 lines in 32 sets, of which at most 67% and 75% can stay resident, and the micro-op cache streamed 44% and 50% of their blocks. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
+| sustained delivery of 3.27 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.63 on 128 blocks of 8 with gaps, two loops that do not fit the micro-op cache (targets 3.7 and 5.4) | the loops need 577 lines and 257 lines in 32 sets, of which at most 67% and 75% can stay resident, and the micro-op cache streamed 44% and 50% of their blocks. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
 | the whole design misses 400 MHz at the slow corner by 4,688.1 ps before placement, with 2,110,691 cells (`make synth`) | the timing of the merged design has not been worked on. The 20 worst endpoints all lie on paths from a register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into that stage, and most cells are flop arrays behind wide multiplexers (micro-op cache tags, FTQ, micro-op queue, I-cache tags). The path from `satp_i` through the ITLB into the I-cache, the worst before the merge, is not among them. `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. The last run took 52 minutes (45 in Yosys) with the CI run beside it |
 | mutant row 115 (reset value 1 of `stage_tail_q` in `nfe_decode`) survives | the flag is loaded with the first group after reset and reaches the outputs only through valid lanes, so the fault looks equivalent, but a miter of two copies of `nfe_decode` did not finish its induction in 12 minutes. Recorded as `survived`, see Drawing in "Mutation testing" |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
