@@ -521,14 +521,18 @@ The credit compare is an exception to the rule for signals between units (see
 Memories and timing). The path starts at the queue flops (``expect_idx``,
 ``free``, ``open``) and the producer registers, runs through the producer's
 compare to its ``valid`` and ends at the entry enables, pointers and counts of
-the queue. The producer has 60% of the cycle (1,500 ps from the queue flops,
-of which 200 ps reach its input) for the compare and the write enable, and the
-queue has 1,000 ps from ``valid`` to its flops. ``syn/units/nfe_uopq.sdc``
-sets these budgets on the ports of the queue. Synthesized alone at the slow
-corner, the queue's part takes 673 ps, from ``valid`` of the micro-op cache to
-the free count. When a hit passes straight
-through the stream stage, the compare starts at the decision outputs instead
-of at registers, so the decision must leave time for it.
+the queue. The producer has 60% of the cycle for the compare and the write
+enable (1,500 ps from the clock, of which the first 200 ps bring the credit to
+its ports), and the queue has the remaining 1,000 ps from ``valid`` to its
+flops. ``syn/units/nfe_uopq.sdc`` and ``syn/units/nfe_uoc_stream.sdc`` set
+these budgets on the ports of the queue and of the stream stage.
+
+Synthesized alone at the slow corner, the stream stage's ``valid`` arrives
+554 ps after the clock when the compare starts at the credit, and the queue's
+part takes 673 ps, from ``valid`` of the micro-op cache to the free count.
+When a hit passes straight through the stream stage, the compare starts at the
+decision outputs instead of at registers. With those outputs at the default
+1,000 ps of a signal between units, ``valid`` arrives at 1,300 ps.
 
 Micro-op cache
 --------------
