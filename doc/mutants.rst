@@ -200,6 +200,27 @@ All nine rows were killed at once (``MUTANT_JOBS=1``, ``MUTANT_THREADS=1``,
 beside two syntheses), seven of them by ``tb-decode``, row 129 by
 ``ftq-smoke`` and row 132 by ``bpu-tb``.
 
+The eighth draw added rows 133 to 142 after the micro-op queue moved to
+credit admission. The new files of the queue (``rtl/uopq`` and ``rtl/if``) are
+not read by the script, so the draw covers the statements of
+``nfe_uoc_stream.sv`` that the change added or rewrote:
+
+.. code-block:: text
+
+   DRAW_MATCH='^rtl/uoc/nfe_uoc_stream\.sv:(assign (credit|full_credit|held_left|held_write|load_write|stream\.held|stream\.valid|done_o) =|\(full_credit \|\|)' \
+     dv/mutants/draw.sh 20
+
+Its 10 eligible lines were 9 control lines and 1 datapath line, so the draw
+took all of them. Six rows are killed by ``tb-uoc`` at 16 sets with seed 1.
+``tb-uoc`` offers the stream stage a free count of zero or eight only, so the
+rows that change the size compare or the open flag need the harness. Rows 136
+(a held block of more than eight micro-ops never written) and 138 (a write in
+reset, caught by the queue checker) are killed by the default harness run, and
+row 140 (a block passing straight through waits a cycle when the free count is
+short of eight) by the hit latency of a random run. Row 142 makes the second
+group of a block wait for a free count of eight. It only delays that group,
+breaks no check and is recorded as ``survived``.
+
 Table
 -----
 
@@ -408,7 +429,7 @@ builds start first.
 Results
 -------
 
-The table holds 122 rows, 64 of control and 58 of datapath lines.
+The table holds 132 rows, 73 of control and 59 of datapath lines.
 
 ======= ======= ====== ======== ========== ======== ========
 unit    control data   killed   equivalent waived   survived
@@ -419,8 +440,8 @@ ctrl    4       2      5        0          1        0
 decode  17      17     33       1          0        0
 fetch   5       3      8        0          0        0
 ftq     2       0      2        0          0        0
-uoc     25      24     45       3          0        1
-total   64      58     113      6          2        1
+uoc     34      25     54       3          0        2
+total   73      59     122      6          2        2
 ======= ======= ====== ======== ========== ======== ========
 
 The first full run of the table took 44 minutes 28 seconds with

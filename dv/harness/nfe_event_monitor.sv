@@ -9,7 +9,7 @@ module nfe_event_monitor
     nfe_redirect_if redirect,
     nfe_ftq_ctrl_if ftq_ctrl,
     nfe_uoc_align_if uoc_align,
-    nfe_uop_wr_if uoc_wr,
+    nfe_uopq_wr_if uoc_wr,
     nfe_train_if train
 );
 
@@ -59,8 +59,8 @@ module nfe_event_monitor
                          bpu_ftq.s1_override && !redirect.valid,
                          redirect.valid, 32'(redirect.cause), 32'(redirect.ftq_idx),
                          ftq_ctrl.tr_take && ftq_ctrl.tr_valid,
-                         32'(ftq_ctrl.tr_idx), uoc_present, dec_pop, 32'(dec_idx), dec_hit, uoc_wr.valid,
-                         uoc_wr.ready, 32'($countones(uoc_wr.uop_v)), 32'(write_banks));
+                         32'(ftq_ctrl.tr_idx), uoc_present, dec_pop, 32'(dec_idx), dec_hit, uoc_wr.held,
+                         uoc_wr.valid, 32'($countones(uoc_wr.uop_v)), 32'(write_banks));
   end
 
 endmodule
