@@ -382,3 +382,73 @@ their part is built.
        ahead on a copy of the design, the assertion fired and, with
        assertions off, the prediction model reported a missing training
        write in ``exception_interrupt_block_start``
+
+Review of the timing structure
+------------------------------
+
+The rules that cut the path from the micro-op cache decision through
+``nfe_align`` back into the decision stage (registered unit boundaries, the
+registered decision, credit admission into the micro-op queue, the fetch
+replay on a data parity error) and the fall-through rule for the micro-op
+cache (R23) were reviewed once by one reviewer with the requirements and the
+plan. Each finding was checked and the plan changed as stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R23
+     - After a decoded block, every fall-through successor goes to the
+       decoder until the next taken branch, so a straight loop that misses
+       once decodes the rest of its pass (38.23% hits on
+       ``uoc_half_straight_head4``).
+     - target missed
+     - A fall-through successor of a decoded block waits for the report of
+       where the decoded block's last instruction ends, is looked up at that
+       offset, and streams on a hit.
+     - not built; ``uoc_half_straight_head4`` with ``--expect-hit-rate 95``
+       stays a listed known failure
+   * - R24
+     - Decoded block A ends with a 32-bit instruction that straddles into B.
+       B hits at parcel 1 and has a data parity error in the stream stage
+       while A's straddler waits in ``nfe_align``. A replay that flushes align
+       and decode whole loses A's last micro-op and the queue waits for A
+       forever.
+     - hang
+     - The replay flushes only the replayed block and younger ones, and
+       ``nfe_align`` completes the older straddler from the refetched block.
+     - not built; the fetch replay is not built, and a data parity error is
+       still found at the decision and turns the block into a miss
+   * - R25
+     - A replayed fall-through block after a decoded block waits for a
+       straddle report that was already given (hang), or after a streamed
+       straddler is decoded from parcel 0 (corruption).
+     - hang, corruption
+     - The replay carries the first-instruction offset of the block's
+       decision, and the refetched block uses it at once.
+     - not built, as R24
+   * - R26
+     - A producer that registers its write decision lets the queue's expected
+       index advance only every second cycle, so streaming reaches 4.0 and 2.0
+       micro-ops per cycle.
+     - target missed
+     - Each producer compares its registered FTQ index and group size with
+       the queue's registered expected index and free count and decides its
+       write in the same cycle, a listed boundary exception.
+     - the delivery runs of ``make test`` with ``--expect-delivery 5.4`` and
+       ``3.7`` (``bb8`` and ``bb4``), and the credit assertions of
+       ``nfe_uopq_chk``
+   * - R27
+     - Under the boundary rule the 5-cycle hit budget leaves the coverage
+       test 1,500 ps after the final end arrives through a port in cycle 3.
+     - target missed
+     - The cycle-1 paths through two units are listed exceptions, and the
+       coverage test is computed for all 16 possible ends ahead of the final
+       end, which only selects.
+     - the ``--expect-hit-latency 5`` runs of ``make test``, and
+       ``make synth UNIT=nfe_uoc_decide``
