@@ -564,17 +564,26 @@ lookup and its decision misses.
 Build
 ~~~~~
 
-A decoded block's record goes from the decision to a build record queue.
-The build buffer finds the record of the block on the decoder output by its
-FTQ index, among the queued records and the one being pushed. The second is
-needed because ``nfe_align`` pops a block of three decode groups with its last
-group, in the cycle in which the decoder delivers the first. The build buffer
-has two halves. One collects a block's micro-ops from the
-decoder output, up to sixteen, while the other writes the lines of the block
-before it, one per cycle, first the window of the block start and then the
-next one. The last line of a window and the first of the next are written in
-consecutive cycles, so a block of two lines takes two cycles, and a collected
-block waits in its half until the other half has written its last line. The first line of a window
+A decoded block's record goes from the decision to a build record queue,
+which takes it in the cycle of the push. The build buffer registers each group
+of the decoder output as it arrives and finds the record of its block by FTQ
+index in the next cycle. ``nfe_align`` pops a block of three decode groups
+with its last group, in the cycle in which the decoder delivers the first, so
+the record is queued by then. The record and the group both arrive late in
+the cycle, and neither reaches a line write or a tag search in that cycle.
+
+The build buffer has a collect buffer and a write buffer of sixteen micro-ops
+each. A micro-op goes into the collect buffer on arrival, in the slot of its
+place in the block, and in the next cycle the registered group decides how
+many micro-ops each window keeps. A window keeps its micro-ops up to the first
+one that it cannot hold, so they sit in consecutive slots. When the last group
+of a block has been decided, the block moves to the write buffer if that is
+free or writes its last line in the same cycle. Otherwise it waits in the
+collect buffer. The write buffer writes the lines of its block one per cycle,
+first the window of the block start and then the next one. The first line is
+written two cycles after the group that ends the block arrives. The last line
+of a window and the first of the next are written in consecutive cycles, so a
+block of two lines takes two cycles. The first line of a window
 appends to the chain of that window when the chain holds the block's first
 micro-op there or ends where it starts, skipping what the chain already holds,
 and otherwise clears the chain and starts a new one. A chain never exceeds
@@ -582,16 +591,18 @@ three lines.
 
 An append first fills the free slots of the chain's last line and only then
 takes new ways. The data macros have no write mask, so the line is rewritten
-whole. In the cycle before the write the build reads the line through the
-port of its macro, which it may use only when no lookup reads that macro in
-the cycle and no block still needs its output (the macros that
-``nfe_uoc_decide`` marks busy). The write then takes the stored micro-ops from
-the macro output into their old slots and puts the new ones behind them. The
+whole. Two cycles before the write the build reads the line through the port
+of its macro, which it may use only when no lookup reads that macro in the
+cycle and no block still needs its output (the macros that
+``nfe_uoc_decide`` marks busy). In the next cycle it registers the stored
+micro-ops from the macro output, so that no macro output reaches a write in
+the same cycle. The write then takes the stored micro-ops from that register
+into their old slots and puts the new ones behind them. The
 tag keeps its first parcel and I-cache ways and takes the new end and the
 union of the start masks, and the metadata row is rebuilt from the stored
 micro-ops and the start mask, so neither array needs a second read port and
-no array is searched. One fill is tried per window of a block and costs one
-cycle. When the macro is busy in either cycle, a block between lookup and
+no array is searched. One fill is tried per window of a block and costs two
+cycles. When the macro is busy in any of the three cycles, a block between lookup and
 stream holds the line, or the tag or a stored micro-op fails parity, the
 append takes a new way instead, so a parity error is never sealed into a
 rewritten line. A rewritten line is written unused.
@@ -599,10 +610,10 @@ rewritten line. A rewritten line is written unused.
 A rewritten line names the I-cache line of its window, which both blocks
 read, and a line whose last micro-op ends in the next I-cache line has no
 free slot left, so every invalidation that covers the bytes of either block
-covers the rewritten line. A report of those lines in the read cycle ends the
-build of the window, and in the write cycle it drops the write, so the line is
-left invalid by the report. FENCE.I and SFENCE.VMA drop the build in either
-cycle. A line goes to an invalid way first, then in turn to a way whose
+covers the rewritten line. A report of those lines in the read cycle or the
+cycle after ends the build of the window, and in the write cycle it drops the
+write, so the line is left invalid by the report. FENCE.I and SFENCE.VMA drop
+the build in any of the three cycles. A line goes to an invalid way first, then in turn to a way whose
 line has not been streamed since it was written or last aged, never to a way
 that a block between lookup and stream will read, and never to a macro whose
 output a block still uses. Each line has a used bit, cleared when the line is
@@ -611,8 +622,8 @@ is used, the write is declined, the rest of the block's window is not built,
 and the next way in turn is aged (its used bit cleared). A loop that needs one
 line more than a set holds then misses on that line alone instead of on every
 line of the set in turn, and a new working set takes over a set after one
-declined write per way. A block that arrives while one half
-is writing and the other holds a waiting block, that faulted, or whose lines
+declined write per way. A block that arrives while the write
+buffer is writing and the collect buffer holds a waiting block, that faulted, or whose lines
 were reported (before its last line is written) is delivered but not built. A window ends before a fault, a page-crossing instruction, a fused pair
 whose ADDI starts in the next window, a straddling tail in a line that its own
 block did not read, and an unfused LUI or AUIPC that ends its block.
@@ -628,7 +639,9 @@ FENCE.I clears every valid bit. SFENCE.VMA clears translated lines whose page
 at their own level matches the address and whose ASID matches, keeping global
 lines for a fence with an ASID, and clears every line when both operands are
 x0. Every redirect drops the decision queue. Every redirect except a predecode
-correction also drops the build records and the build buffer. A predecode
+correction also drops the build records and the build buffer. The line write
+of that cycle still takes place unless the redirect is FENCE.I or SFENCE.VMA,
+because the write buffer holds only whole blocks. A predecode
 correction names the newest block that ``nfe_align`` took, because
 ``nfe_align`` takes no further block until the correction arrives, so the
 build side holds only that block and older ones, and the decoder delivers all

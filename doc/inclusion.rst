@@ -89,8 +89,7 @@ instruction, which is decoded through the decode path every time.
 
 Every invalidation report is compared with every recorded line of every block
 in flight: in the coverage stage, in the decision queue, in the build record
-queue and in both halves of the build buffer, the one writing and the one
-holding a collected block. A match drops the build, and the block still
+queue and in the write buffer and the collect buffer of the build buffer. A match drops the build, and the block still
 flows to the micro-op queue through the decode path. A dropped build writes no
 further UOC line. A line that it wrote before the report names every I-cache
 line its bytes came from, so the same report removes it when needed.
@@ -107,9 +106,10 @@ line whose last micro-op ends in the next I-cache line has no free slot, so
 the rewritten line names the lines that the micro-ops of each block came
 from, and any report of either block's bytes removes it. The bound checker
 asserts that a fill keeps the way of the line it rewrites. The fill reads the
-old micro-ops in the cycle before the write. A report of the block's lines in
-the read cycle ends the build, and one in the write cycle drops the write. A report
-of the old line alone in those cycles cannot occur without a report of the
+old micro-ops two cycles before the write and registers them in the cycle
+between. A report of the block's lines in the read cycle or the cycle after
+ends the build, and one in the write cycle drops the write. A report of the
+old line alone in those cycles cannot occur without a report of the
 block's line, because they are the same I-cache line.
 
 A UOC lookup hits only when the block's final end is a micro-op boundary of
@@ -145,6 +145,8 @@ interface chapter gives the same outcomes at the ports of the unit.
      - the line is written with its valid bit clear, and the build is dropped
    * - FENCE.I or SFENCE.VMA and a build line write
      - the fence wins and nothing is written
+   * - any other redirect except a predecode correction, and a build line write
+     - the line is written, and the rest of the build is dropped
    * - FENCE.I and a fill install
      - the install is discarded (I-cache)
    * - build line write into UOC way u and a tag compare in its set
@@ -206,7 +208,7 @@ they were not changed for that wait.
      - none, an install is one input
    * - builds
      - 1 in flight, 1 or 2 line writes
-     - fetch stage, 2 decode stages, build buffer with 2 line writes
+     - fetch stage, 3 decode stages, build buffer with 2 line writes
    * - lookups
      - atomic, with a block end inside a fused pair
      - tag compare, then data read one cycle later
@@ -251,10 +253,11 @@ The models leave out the following:
 
 The pipeline model was first written with all four decode stages. Without its
 liveness property it passed 6.5 million states in 600 s without finishing, so
-the align and decode stages were folded into one. Every decode stage carries
-the same record and applies the same drop check, so the folded model still
-has a build in each of the fetch stage, two decode stages and the build
-buffer at once.
+the align and decode stages were folded into one. A third stage stands for the
+register in which the build buffer takes each decoded group. Every decode
+stage carries the same record and applies the same drop check, so the folded
+model still has a build in each of the fetch stage, three decode stages and
+the build buffer at once.
 
 Results
 -------
@@ -301,7 +304,9 @@ the choice given, and the RTL must follow it.
   marked discard.
 * A redirect of any cause drops every build, including the build buffer. The
   models show that inclusion does not need this for a plain redirect, but it
-  removes partial windows of truncated blocks.
+  removes partial windows of truncated blocks. The line write in the cycle of
+  a plain redirect still takes place, because the build buffer writes only
+  whole blocks.
 * A tag compare ignores a UOC way that the build buffer writes in the same
   cycle.
 * A stream data read keeps its UOC macro over a build write, which waits one

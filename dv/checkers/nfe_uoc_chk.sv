@@ -270,11 +270,11 @@ module nfe_uoc_chk
     end
   end
 
-  // a filled line is rewritten in place from the read of the cycle before, and its bytes stay in
+  // a filled line is rewritten in place from the read two cycles before, and its bytes stay in
   // the I-cache line that its tag already names
   assert property (@(posedge clk_i) disable iff (rst_i)
-      fill_i |-> $past(fill_rd_i) && (wr_way_i == $past(fill_rd_way_i)) &&
-      (wr_set_i == $past(fill_rd_set_i)) && (wr_way_a_i == fill_old_way_a_i))
+      fill_i |-> $past(fill_rd_i, 2) && (wr_way_i == $past(fill_rd_way_i, 2)) &&
+      (wr_set_i == $past(fill_rd_set_i, 2)) && (wr_way_a_i == fill_old_way_a_i))
   else $error("nfe_uoc: line fill without the read of its line");
 
   // the second I-cache way of a line is zero unless the line holds bytes of that line, so that no

@@ -7,10 +7,12 @@
 
 -- Four decode stages (way select and parity, align, decode 1, decode 2) do not
 -- finish in five minutes, so align and both decode stages are folded into the
--- second stage. Every stage carries the same record and the same drop check.
+-- second stage. The third stage is the register in which the build buffer takes
+-- each decoded group. Every stage carries the same record and the same drop
+-- check.
 
 const
-  DECODE_STAGES: 2;
+  DECODE_STAGES: 3;
 
 type
   IcacheWay: scalarset(2);
@@ -401,7 +403,9 @@ ruleset icache_event: IcacheEvent; event_way: IcacheWay; input: Input;
     write := false;
     next_buffer := buffer;
     if buffer.valid then
-      if flush | (report & buffer_holds(report_way)) then
+      -- a plain redirect lets the write of its cycle go and drops the buffer after it
+      if control = CONTROL_FENCE_I | control = CONTROL_SFENCE
+         | (report & buffer_holds(report_way)) then
         clear_buffer(next_buffer);
       else
         -- replacement may take a valid way while another is free

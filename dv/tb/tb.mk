@@ -27,7 +27,7 @@ TB_UOC_CASES ?= uoc_incl_cross_line_evict uoc_incl_cross_line_build_drop uoc_bui
   uoc_append_fills_last_line uoc_append_report_meets_read uoc_append_report_meets_fill \
   uoc_append_fence_meets_fill uoc_append_fill_then_new_lines uoc_append_fill_keeps_own_lines
 TB_UOC_REPLACE_SETS ?= 64
-TB_UOC_REPLACE_CASES ?= uoc_replace_round_robin uoc_replace_aging
+TB_UOC_REPLACE_CASES ?= uoc_replace_round_robin uoc_replace_aging uoc_replace_age_on_decline_only
 
 TB_FTQ_SRC = $(TB_BASE) $(call TB_LIST,rtl/common.f) $(call TB_LIST,rtl/ftq.f) rtl/ftq.f \
   dv/checkers/nfe_ftq_chk.sv dv/tb/ftq/tb_ftq.sv dv/tb/tb.mk

@@ -51,6 +51,7 @@ module nfe_uoc_build
   localparam int unsigned REC_PTR_W = 3;
   localparam int unsigned REC_COUNT_W = 4;
   localparam int unsigned WAY_W = $clog2(WAYS);
+  localparam int unsigned LANE_W = $clog2(UOPQ_IN_W);
 
   typedef logic [WAYS-1:0] way_mask_t;
 
@@ -60,11 +61,32 @@ module nfe_uoc_build
     logic [2:0] len;
   } held_t;
 
+  typedef struct packed {
+    uoc_uop_t uop;
+    logic [OFF_W-1:0] offset;
+  } arrived_t;
+
+  // what the collection needs of each lane of a group
+  typedef struct packed {
+    logic fault;
+    logic fused;
+    logic rvc;
+    logic upper_end;
+    logic [OFF_W-1:0] offset;
+  } lane_t;
+
   logic flush;
+  logic fence;
 
   // a predecode correction names the newest block that nfe_align took, and the decoder keeps
   // every block up to it, so the records and buffers hold no younger block and stay
   assign flush = redirect.valid && redirect.flush_all;
+
+  // a line of a collected block is still written in the cycle of another redirect, which drops
+  // the rest of the build, because a block that ends just before a redirect is otherwise never
+  // built
+  assign fence = redirect.valid &&
+      ((redirect.cause == CAUSE_FENCE_I) || (redirect.cause == CAUSE_SFENCE_VMA));
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic lines_reported(uoc_brec_t rec);
@@ -74,7 +96,93 @@ module nfe_uoc_build
         (rec.line_cross && (inval.set == (set + IC_SET_W'(1))) &&
          (inval.way == rec.line_way[1])));
   endfunction
+
+  // an unfused LUI or AUIPC with a destination that ends its block
+  function automatic logic upper_end(uop_t uop);
+    return uop.last && !uop.fused && !uop.rvc && (uop.instr[11:7] != '0) &&
+        ((uop.instr[6:0] == 7'b0110111) || (uop.instr[6:0] == 7'b0010111));
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // decoder groups, registered as they arrive; each micro-op goes to the collect buffer at its
+  // place in the block, and the lane fields that decide what is kept wait in group_lane_q
+  logic take;
+  logic group_q;
+  logic [UOPQ_IN_W-1:0] group_v_q;
+  lane_t [UOPQ_IN_W-1:0] group_lane_q;
+  ftq_idx_t group_idx_q;
+  logic group_end_q;
+  logic group_kept_q;
+  logic [BLOCK_UOP_W-1:0] group_base_q;
+  logic [BLOCK_UOP_W-1:0] arrived_count_q;
+  logic [BLOCK_UOP_W-1:0] arrived_next;
+  arrived_t [BLOCK_UOPS-1:0] arrived_q;
+  arrived_t [UOPQ_IN_W-1:0] lane_arrived;
+  logic collect_free;
+
+  logic busy_q;
+  logic pend_q;
+  logic complete;
+  logic write_done;
+  uoc_brec_t wrec_q;
+  uoc_brec_t prec_q;
+
+  assign take = build.valid && build.ready;
+
+  // the collect buffer keeps a block that waits for the write phase, and one that starts
+  // waiting in this cycle
+  assign collect_free = !pend_q && !(busy_q && !write_done && complete);
+
+  always_comb begin
+    logic [BLOCK_UOP_W:0] sum;
+    sum = {1'b0, arrived_count_q};
+    for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
+      sum = sum + (BLOCK_UOP_W + 1)'(build.uop_v[lane]);
+      lane_arrived[lane].uop = pack_uop(build.uop[lane]);
+      lane_arrived[lane].offset = build.uop[lane].offset;
+    end
+    arrived_next = (sum > (BLOCK_UOP_W + 1)'(BLOCK_UOPS)) ? BLOCK_UOP_W'(BLOCK_UOPS) :
+        BLOCK_UOP_W'(sum);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush) begin
+      group_q <= 1'b0;
+      arrived_count_q <= '0;
+    end else begin
+      group_q <= take;
+      if (take) arrived_count_q <= build.block_end ? '0 : arrived_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      group_v_q <= build.uop_v;
+      group_idx_q <= build.ftq_idx;
+      group_end_q <= build.block_end;
+      group_kept_q <= collect_free;
+      group_base_q <= arrived_count_q;
+      for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
+        group_lane_q[lane].fault <= build.uop[lane].fault;
+        group_lane_q[lane].fused <= build.uop[lane].fused;
+        group_lane_q[lane].rvc <= build.uop[lane].rvc;
+        group_lane_q[lane].upper_end <= upper_end(build.uop[lane]);
+        group_lane_q[lane].offset <= build.uop[lane].offset;
+      end
+    end
+  end
+
+  // lanes are packed from lane 0, so slot i takes lane i minus the micro-ops before the group
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < BLOCK_UOPS; slot++) begin
+      logic [BLOCK_UOP_W-1:0] lane;
+      lane = BLOCK_UOP_W'(slot) - arrived_count_q;
+      if (take && collect_free && (lane < BLOCK_UOP_W'(UOPQ_IN_W)) &&
+          build.uop_v[lane[LANE_W-1:0]]) begin
+        arrived_q[slot] <= lane_arrived[lane[LANE_W-1:0]];
+      end
+    end
+  end
 
   // records of decoded blocks
   uoc_brec_t [REC_DEPTH-1:0] rec_q;
@@ -89,39 +197,22 @@ module nfe_uoc_build
   logic head_valid;
   logic [REC_PTR_W-1:0] head_at;
 
-  // the record of the decoder's block; records in front of it belong to blocks that never
-  // reached the decoder output whole, and a block without a record is not built
-  logic head_new;
-
+  // the record of the registered group's block; records in front of it belong to blocks that
+  // never reached the decoder output whole, and a block without a record is not built
   always_comb begin
     head_valid = 1'b0;
     head_at = rec_rd_q;
     for (int k = REC_DEPTH - 1; k >= 0; k--) begin
       logic [REC_PTR_W-1:0] at;
       at = rec_rd_q + REC_PTR_W'(k);
-      if ((REC_COUNT_W'(k) < rec_count_q) && (rec_q[at].ftq_idx == build.ftq_idx)) begin
+      if ((REC_COUNT_W'(k) < rec_count_q) && (rec_q[at].ftq_idx == group_idx_q)) begin
         head_valid = 1'b1;
         head_at = at;
       end
     end
-
-    // nfe_align pops a block of three groups with its last one, in the cycle in which the
-    // decoder delivers the first, so the record being pushed is searched as well
-    head_new = !head_valid && brec_push_i && !flush && (rec_count_q < REC_COUNT_W'(REC_DEPTH)) &&
-        (brec_i.ftq_idx == build.ftq_idx);
-    if (head_new) begin
-      head_valid = 1'b1;
-      head_at = rec_wr_q;
-    end
   end
 
-  always_comb begin
-    head = rec_q[head_at];
-    if (head_new) begin
-      head = brec_i;
-      head.buildable = brec_i.buildable && !lines_reported(brec_i);
-    end
-  end
+  assign head = rec_q[head_at];
   assign rec_drop = REC_COUNT_W'(REC_PTR_W'(head_at - rec_rd_q)) + REC_COUNT_W'(1);
   // a full queue drops its oldest record, whose block then is not built
   assign rec_push = brec_push_i && !flush;
@@ -154,127 +245,108 @@ module nfe_uoc_build
     end
   end
 
-  // collection of one block from the decoder output
-  logic take;
+  // collection of one block from the registered groups
   logic mine;
   logic open_q;
   logic ok_q;
   logic [1:0] stop_q;
-  logic [BLOCK_UOP_W-1:0] fill_q;
-  held_t [1:0][BLOCK_UOPS-1:0] held_q;
-  logic fill_sel_q;
-  logic write_sel_q;
+  logic [1:0][BLOCK_UOP_W-1:0] count_q;
+  logic [BLOCK_UOP_W-1:0] split_q;
 
-  logic busy_q;
-  uoc_brec_t wrec_q;
-
-  // a collected block that waits for the write phase
-  logic pend_q;
-  uoc_brec_t prec_q;
-  logic [BLOCK_UOP_W-1:0] ptotal_q;
-
-  assign take = build.valid && build.ready;
-  assign mine = take && head_valid;
-  assign rec_pop = mine && build.block_end && !flush;
+  assign mine = group_q && head_valid;
+  assign rec_pop = mine && group_end_q && !flush;
 
   logic [6:0] first_window;
   logic [PARCEL_W-1:0] block_first;
   logic [PARCEL_W:0] block_last;
-  logic start_ok;
-  logic [1:0] lane_stop_in;
-  logic [UOPQ_IN_W-1:0] store;
+  logic ok;
   logic [1:0] stop_next;
-  logic [UOPQ_IN_W-1:0][PARCEL_W-1:0] lane_parcel;
-  logic [UOPQ_IN_W-1:0][BLOCK_UOP_W-1:0] lane_slot;
-  logic [BLOCK_UOP_W-1:0] fill_next;
+  logic [1:0][BLOCK_UOP_W-1:0] count_next;
+  logic [BLOCK_UOP_W-1:0] split_next;
 
   assign first_window = head.start[11:5];
   assign block_first = {1'b0, head.start[4:1]};
   assign block_last = {1'b0, block_first} + (PARCEL_W + 1)'(head.end_off);
 
-  // two buffers: one collects while the other writes, and a block is collected only into a free
-  // buffer and only when nothing has dropped it
-  assign start_ok = head.buildable && !pend_q;
+  // a block is collected only into a free buffer and only when nothing has dropped it; each
+  // window keeps its micro-ops up to the first one it cannot hold, so the kept micro-ops of a
+  // window sit in consecutive slots
+  assign ok = (open_q ? ok_q : head.buildable) && group_kept_q;
 
   always_comb begin
-    logic ok;
-    logic [BLOCK_UOP_W-1:0] position;
-    ok = open_q ? ok_q : start_ok;
-    lane_stop_in = open_q ? stop_q : 2'b00;
-    stop_next = lane_stop_in;
-    position = open_q ? fill_q : '0;
-    store = '0;
+    stop_next  = open_q ? stop_q : 2'b00;
+    count_next = open_q ? count_q : '0;
+    split_next = open_q ? split_q : '0;
     for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
-      uop_t uop;
+      lane_t uop;
       logic [2:0] len;
+      logic [BLOCK_UOP_W-1:0] slot;
       logic [PARCEL_W-1:0] parcel;
       logic part;
       logic [PARCEL_W:0] reach;
       logic over;
       logic page_end;
       logic keep;
-      uop = build.uop[lane];
-      len = uop_len(uop);
+      uop = group_lane_q[lane];
+      len = uop.fused ? 3'd4 : (uop.rvc ? 3'd1 : 3'd2);
+      slot = group_base_q + BLOCK_UOP_W'(lane);
       parcel = block_first + PARCEL_W'(uop.offset);
       part = parcel[4];
       reach = {1'b0, parcel} + (PARCEL_W + 1)'(len) - (PARCEL_W + 1)'(1);
       over = ({2'b0, parcel[3:0]} + 6'(len)) > 6'd16;
       page_end = ((first_window[6:0] + 7'(part)) == 7'h7f);
-      lane_parcel[lane] = parcel;
-      lane_slot[lane] = position;
 
       // a window ends before a fault, a fused pair crossing it, a page crossing, a straddling
       // tail in another line that its own block does not hold, and an unfused LUI or AUIPC
       // ending its block, whose ADDI the next block may hold
       keep = !uop.fault && !(uop.fused && (parcel[3:0] >= 4'd14)) && !(over && page_end) &&
           !(over && part) && !(over && (reach > block_last) && first_window[0]) &&
-          !(uop.last && !uop.fused && !uop.rvc && (uop.instr[11:7] != '0) &&
-            ((uop.instr[6:0] == 7'b0110111) || (uop.instr[6:0] == 7'b0010111)));
-      if (build.uop_v[lane] && ok) begin
+          !uop.upper_end && (slot < BLOCK_UOP_W'(BLOCK_UOPS));
+      if (group_v_q[lane] && ok) begin
         if (uop.fault) stop_next = 2'b11;
         if (!keep) stop_next[part] = 1'b1;
-        store[lane] = keep && !stop_next[part];
-        if (store[lane]) position = position + BLOCK_UOP_W'(1);
+        if (keep && !stop_next[part]) begin
+          if (part && (count_next[1] == '0)) split_next = slot;
+          count_next[part] = count_next[part] + BLOCK_UOP_W'(1);
+        end
       end
     end
-    fill_next = position;
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_i || flush) begin
       open_q <= 1'b0;
-      ok_q   <= 1'b0;
+      ok_q <= 1'b0;
       stop_q <= '0;
-      fill_q <= '0;
+      count_q <= '0;
+      split_q <= '0;
     end else if (mine) begin
-      open_q <= !build.block_end;
-      ok_q   <= open_q ? ok_q : start_ok;
+      open_q <= !group_end_q;
+      ok_q <= ok;
       stop_q <= stop_next;
-      fill_q <= fill_next;
+      count_q <= count_next;
+      split_q <= split_next;
     end
   end
 
-  held_t [UOPQ_IN_W-1:0] lane_held;
+  // the write buffer takes a block from the collect buffer when its write phase starts, and
+  // turns offsets into parcels of the block's windows
+  logic load;
+  logic [OFF_W-1:0] load_first;
+  logic [1:0][BLOCK_UOP_W-1:0] held_end_q;
+  logic [BLOCK_UOP_W-1:0] held_split_q;
+  logic [1:0][BLOCK_UOP_W-1:0] pend_end_q;
+  logic [BLOCK_UOP_W-1:0] pend_split_q;
+  held_t [BLOCK_UOPS-1:0] held_q;
 
-  always_comb begin
-    for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
-      lane_held[lane].uop = pack_uop(build.uop[lane]);
-      lane_held[lane].parcel = lane_parcel[lane];
-      lane_held[lane].len = uop_len(build.uop[lane]);
-    end
-  end
+  assign load_first = complete ? head.start[4:1] : prec_q.start[4:1];
 
-  // each entry is written from its own compare, because an indexed write inside the lane loop
-  // builds a mux of the whole buffer for every lane
   always_ff @(posedge clk_i) begin
-    for (int half = 0; half < 2; half++) begin
+    if (load) begin
       for (int slot = 0; slot < BLOCK_UOPS; slot++) begin
-        for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
-          if (mine && store[lane] && (fill_sel_q == half[0]) &&
-              (lane_slot[lane][3:0] == 4'(slot))) begin
-            held_q[half][slot] <= lane_held[lane];
-          end
-        end
+        held_q[slot].uop <= arrived_q[slot].uop;
+        held_q[slot].parcel <= {1'b0, load_first} + PARCEL_W'(arrived_q[slot].offset);
+        held_q[slot].len <= stored_len(arrived_q[slot].uop);
       end
     end
   end
@@ -285,20 +357,10 @@ module nfe_uoc_build
   logic [BLOCK_UOP_W-1:0] index_q;
   logic [1:0] lines_left_q;
   logic [SLOT_W-1:0] rr_q;
-  logic [BLOCK_UOP_W-1:0] total_q;
 
   logic [BLOCK_UOP_W-1:0] part_end;
-  logic [BLOCK_UOP_W-1:0] first_count;
 
-  always_comb begin
-    first_count = '0;
-    for (int i = 0; i < BLOCK_UOPS; i++) begin
-      if ((BLOCK_UOP_W'(i) < total_q) && !held_q[write_sel_q][i].parcel[4])
-        first_count = first_count + BLOCK_UOP_W'(1);
-    end
-  end
-
-  assign part_end = part_q ? total_q : first_count;
+  assign part_end = held_end_q[part_q];
 
   win_t window;
   logic [SET_W-1:0] set;
@@ -317,7 +379,7 @@ module nfe_uoc_build
   assign set = window[SET_W-1:0];
   assign bank = window[0];
   assign bc_set_o = set;
-  assign part_first = held_q[write_sel_q][index_q[3:0]].parcel[3:0];
+  assign part_first = held_q[index_q[3:0]].parcel[3:0];
 
   always_comb begin
     chain_next   = '0;
@@ -348,7 +410,7 @@ module nfe_uoc_build
         lines_allowed = (chain_lines >= 3'(CHAIN_LINES)) ? 2'd0 : 2'(3'(CHAIN_LINES) - chain_lines);
         for (int i = 0; i < BLOCK_UOPS; i++) begin
           if ((BLOCK_UOP_W'(i) >= index_q) && (BLOCK_UOP_W'(i) < part_end) &&
-              ({1'b0, held_q[write_sel_q][i].parcel[3:0]} < chain_next)) begin
+              ({1'b0, held_q[i].parcel[3:0]} < chain_next)) begin
             skip = skip + BLOCK_UOP_W'(1);
           end
         end
@@ -376,14 +438,17 @@ module nfe_uoc_build
     for (int p = 0; p < WIN_PARCELS; p++) last_count = last_count + SLOT_W'(last_tag.starts[p]);
   end
 
-  // the line is read from its macro in a cycle that no lookup uses, and rewritten whole in the
-  // next cycle with its micro-ops from the macro output; one attempt per part
+  // the line is read from its macro in a cycle that no lookup uses, its micro-ops are registered
+  // from the macro output in the next cycle, and it is rewritten whole in the cycle after; one
+  // attempt per part
   logic fill_want;
   logic fill_read;
   logic fill;
+  logic fill_wait_q;
   logic fill_rd_q;
   logic fill_tried_q;
   logic [WAY_W-1:0] fill_way_q;
+  uoc_uop_t [LINE_UOPS-2:0] kept_q;
   uoc_line_t last_data;
   held_t [LINE_UOPS-1:0] kept;
   logic kept_ok;
@@ -395,7 +460,8 @@ module nfe_uoc_build
   assign fill_read = fill_want && !fill_tried_q;
   assign fill = fill_want && fill_rd_q && (fill_way_q == last_way) && kept_ok;
 
-  assign last_data = rdata_i[bank][fill_way_q];
+  // a line with a free slot holds five micro-ops at most
+  assign last_data = {$bits(uoc_uop_t)'(0), kept_q};
 
   // the stored micro-ops keep their slots, in the order of the line's starts
   always_comb begin
@@ -418,7 +484,7 @@ module nfe_uoc_build
 
   assign kept_count = fill ? last_count : '0;
 
-  assign fill_rd_o = fill_read;
+  assign fill_rd_o = fill_read && !fill_wait_q;
   assign fill_rd_set_o = set;
   assign fill_rd_way_o = SLOT_W'(last_way);
 
@@ -453,7 +519,7 @@ module nfe_uoc_build
       logic [NEXT_W-1:0] stop_at;
       logic [OFF_W-1:0] at;
       if (SLOT_W'(s) < kept_count) held = kept[s];
-      else held = held_q[write_sel_q][4'(line_start+BLOCK_UOP_W'(s)-BLOCK_UOP_W'(kept_count))];
+      else held = held_q[4'(line_start+BLOCK_UOP_W'(s)-BLOCK_UOP_W'(kept_count))];
       at = held.parcel[3:0];
       stop_at = NEXT_W'(at) + NEXT_W'(held.len);
       if (BLOCK_UOP_W'(s) < BLOCK_UOP_W'(kept_count) + line_count) begin
@@ -533,7 +599,7 @@ module nfe_uoc_build
   assign nothing = (line_start >= part_end) || ((lines_allowed == '0) && !fill_read && !fill);
   assign give_up = ((usable & replaceable) == '0);
   assign write_new = busy_q && !part_done && !nothing && !fill_read && !fill && victim_found &&
-      !flush && !lines_reported(wrec_q);
+      !fence && !lines_reported(wrec_q);
   assign write = write_new || fill;
 
   assign age_o = busy_q && !part_done && !nothing && !fill_read && !fill && give_up &&
@@ -571,19 +637,16 @@ module nfe_uoc_build
   logic next_part;
   logic part_last;
   logic no_second;
-  logic write_done;
-  logic complete;
 
   assign next_part = part_done || nothing || (give_up && !fill_read && !fill);
   assign part_last = write && ((line_start + line_count) >= part_end);
-  assign no_second = part_q || (first_count >= total_q);
+  assign no_second = part_q || (held_end_q[1] == held_split_q);
 
   // the last write of a part moves on in the same cycle, so a block of two lines takes two cycles
   assign write_done = busy_q && (lines_reported(wrec_q) || ((next_part || part_last) && no_second));
 
-  assign complete = rec_pop && (open_q ? ok_q : start_ok) && head.buildable && !lines_reported(
-      head
-  ) && (fill_next != '0);
+  assign complete = rec_pop && ok && head.buildable && !lines_reported(head) && (count_next != '0);
+  assign load = (!busy_q || write_done) && (complete || pend_q);
 
   always_ff @(posedge clk_i) begin
     if (rst_i || flush) begin
@@ -593,9 +656,6 @@ module nfe_uoc_build
       fresh_q <= 1'b1;
       index_q <= '0;
       lines_left_q <= '0;
-      total_q <= '0;
-      fill_sel_q <= 1'b0;
-      write_sel_q <= 1'b0;
     end else if (!busy_q || write_done) begin
       busy_q  <= 1'b0;
       part_q  <= 1'b0;
@@ -603,15 +663,13 @@ module nfe_uoc_build
       index_q <= '0;
       if (complete) begin
         busy_q <= 1'b1;
-        total_q <= fill_next;
-        write_sel_q <= fill_sel_q;
-        fill_sel_q <= !fill_sel_q;
+        held_end_q <= {split_next + count_next[1], count_next[0]};
+        held_split_q <= split_next;
       end else if (pend_q && !lines_reported(prec_q)) begin
         busy_q <= 1'b1;
         pend_q <= 1'b0;
-        total_q <= ptotal_q;
-        write_sel_q <= fill_sel_q;
-        fill_sel_q <= !fill_sel_q;
+        held_end_q <= pend_end_q;
+        held_split_q <= pend_split_q;
       end else begin
         pend_q <= 1'b0;
       end
@@ -619,15 +677,16 @@ module nfe_uoc_build
       if (next_part || part_last) begin
         fresh_q <= 1'b1;
         part_q  <= 1'b1;
-        index_q <= first_count;
+        index_q <= held_split_q;
       end else if (write) begin
         fresh_q <= 1'b0;
         index_q <= line_start + line_count;
         lines_left_q <= fill ? lines_allowed : lines_allowed - 2'd1;
       end
       if (complete) begin
-        pend_q   <= 1'b1;
-        ptotal_q <= fill_next;
+        pend_q <= 1'b1;
+        pend_end_q <= {split_next + count_next[1], count_next[0]};
+        pend_split_q <= split_next;
       end else if (lines_reported(prec_q)) begin
         pend_q <= 1'b0;
       end
@@ -643,19 +702,24 @@ module nfe_uoc_build
     if (busy_q && !write_done && complete) prec_q <= head;
   end
 
-  // a fill attempt is made once per part, and its read is used in the next cycle only
+  // a fill attempt is made once per part; fill_read stays high in the cycle after the read,
+  // while the line is registered, and its copy is used in the cycle after that only, when
+  // fill_read held
   always_ff @(posedge clk_i) begin
     if (rst_i || flush) begin
+      fill_wait_q <= 1'b0;
       fill_rd_q <= 1'b0;
       fill_tried_q <= 1'b0;
     end else begin
-      fill_rd_q <= fill_read;
-      fill_tried_q <= (fill_tried_q || fill_read) && busy_q && !write_done && !write && !next_part;
+      fill_wait_q <= fill_rd_o;
+      fill_rd_q <= fill_wait_q && fill_read;
+      fill_tried_q <= (fill_tried_q || fill_wait_q) && busy_q && !write_done && !write && !next_part;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fill_read) fill_way_q <= last_way;
+    if (fill_rd_o) fill_way_q <= last_way;
+    if (fill_wait_q) kept_q <= rdata_i[bank][fill_way_q][LINE_UOPS-2:0];
   end
 
   always_ff @(posedge clk_i) begin
@@ -668,7 +732,7 @@ module nfe_uoc_build
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{lane_stop_in, rec_q[0].line_way};
+  assign unused = ^{rec_q[0].line_way};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

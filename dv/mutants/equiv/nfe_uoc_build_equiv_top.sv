@@ -168,34 +168,45 @@ module nfe_uoc_build_equiv_top
   assert property (@(posedge clk_i) original.fill_rd_way == mutant.fill_rd_way);
 
   // the paired state, checked in the cycle itself, so that the invariant is 1-inductive: every
-  // register other than fill_q equal, and fill_q equal while a block is open. Each check names one
-  // register, or below one field, so that in the induction step each is an equality of two state
-  // variables, which the solver substitutes instead of comparing two copies of the logic
+  // register equal. Each check names one register, or below one field, so that in the induction
+  // step each is an equality of two state variables, which the solver substitutes instead of
+  // comparing two copies of the logic
   always_comb begin
     if (first_cycle) begin
       assume (rst_i);
-      assume (u_original.fill_q == u_mutant.fill_q);
       assume (u_original.rec_q == u_mutant.rec_q);
       assume (u_original.rec_rd_q == u_mutant.rec_rd_q);
       assume (u_original.rec_wr_q == u_mutant.rec_wr_q);
       assume (u_original.rec_count_q == u_mutant.rec_count_q);
+      assume (u_original.group_q == u_mutant.group_q);
+      assume (u_original.group_v_q == u_mutant.group_v_q);
+      assume (u_original.group_lane_q == u_mutant.group_lane_q);
+      assume (u_original.group_idx_q == u_mutant.group_idx_q);
+      assume (u_original.group_end_q == u_mutant.group_end_q);
+      assume (u_original.group_kept_q == u_mutant.group_kept_q);
+      assume (u_original.group_base_q == u_mutant.group_base_q);
+      assume (u_original.arrived_count_q == u_mutant.arrived_count_q);
+      assume (u_original.arrived_q == u_mutant.arrived_q);
       assume (u_original.open_q == u_mutant.open_q);
       assume (u_original.ok_q == u_mutant.ok_q);
       assume (u_original.stop_q == u_mutant.stop_q);
+      assume (u_original.count_q == u_mutant.count_q);
+      assume (u_original.split_q == u_mutant.split_q);
       assume (u_original.held_q == u_mutant.held_q);
-      assume (u_original.fill_sel_q == u_mutant.fill_sel_q);
-      assume (u_original.write_sel_q == u_mutant.write_sel_q);
+      assume (u_original.held_end_q == u_mutant.held_end_q);
+      assume (u_original.held_split_q == u_mutant.held_split_q);
       assume (u_original.busy_q == u_mutant.busy_q);
       assume (u_original.wrec_q == u_mutant.wrec_q);
       assume (u_original.pend_q == u_mutant.pend_q);
       assume (u_original.prec_q == u_mutant.prec_q);
-      assume (u_original.ptotal_q == u_mutant.ptotal_q);
+      assume (u_original.pend_end_q == u_mutant.pend_end_q);
+      assume (u_original.pend_split_q == u_mutant.pend_split_q);
       assume (u_original.part_q == u_mutant.part_q);
       assume (u_original.fresh_q == u_mutant.fresh_q);
       assume (u_original.index_q == u_mutant.index_q);
       assume (u_original.lines_left_q == u_mutant.lines_left_q);
       assume (u_original.rr_q == u_mutant.rr_q);
-      assume (u_original.total_q == u_mutant.total_q);
+      assume (u_original.fill_wait_q == u_mutant.fill_wait_q);
       assume (u_original.fill_rd_q == u_mutant.fill_rd_q);
 `ifdef ROW_87
       assume (!u_original.busy_q || (u_original.fill_tried_q == u_mutant.fill_tried_q));
@@ -203,27 +214,38 @@ module nfe_uoc_build_equiv_top
       assume (u_original.fill_tried_q == u_mutant.fill_tried_q);
 `endif
       assume (u_original.fill_way_q == u_mutant.fill_way_q);
+      assume (u_original.kept_q == u_mutant.kept_q);
     end
 
-    // the paired state: every register equal, and fill_q equal while a block is open. Row 87
-  // pairs fill_tried_q only while busy_q is set, since reset and flush clear busy_q as well
+    // row 87 pairs fill_tried_q only while busy_q is set, since reset and flush clear busy_q as
+    // well
     assert (u_original.rec_rd_q == u_mutant.rec_rd_q);
     assert (u_original.rec_wr_q == u_mutant.rec_wr_q);
     assert (u_original.rec_count_q == u_mutant.rec_count_q);
+    assert (u_original.group_q == u_mutant.group_q);
+    assert (u_original.group_v_q == u_mutant.group_v_q);
+    assert (u_original.group_idx_q == u_mutant.group_idx_q);
+    assert (u_original.group_end_q == u_mutant.group_end_q);
+    assert (u_original.group_kept_q == u_mutant.group_kept_q);
+    assert (u_original.group_base_q == u_mutant.group_base_q);
+    assert (u_original.arrived_count_q == u_mutant.arrived_count_q);
     assert (u_original.open_q == u_mutant.open_q);
     assert (u_original.ok_q == u_mutant.ok_q);
     assert (u_original.stop_q == u_mutant.stop_q);
-    assert (u_original.fill_sel_q == u_mutant.fill_sel_q);
-    assert (u_original.write_sel_q == u_mutant.write_sel_q);
+    assert (u_original.count_q == u_mutant.count_q);
+    assert (u_original.split_q == u_mutant.split_q);
+    assert (u_original.held_end_q == u_mutant.held_end_q);
+    assert (u_original.held_split_q == u_mutant.held_split_q);
     assert (u_original.busy_q == u_mutant.busy_q);
     assert (u_original.pend_q == u_mutant.pend_q);
-    assert (u_original.ptotal_q == u_mutant.ptotal_q);
+    assert (u_original.pend_end_q == u_mutant.pend_end_q);
+    assert (u_original.pend_split_q == u_mutant.pend_split_q);
     assert (u_original.part_q == u_mutant.part_q);
     assert (u_original.fresh_q == u_mutant.fresh_q);
     assert (u_original.index_q == u_mutant.index_q);
     assert (u_original.lines_left_q == u_mutant.lines_left_q);
     assert (u_original.rr_q == u_mutant.rr_q);
-    assert (u_original.total_q == u_mutant.total_q);
+    assert (u_original.fill_wait_q == u_mutant.fill_wait_q);
     assert (u_original.fill_rd_q == u_mutant.fill_rd_q);
 `ifdef ROW_87
     assert (!u_original.busy_q || (u_original.fill_tried_q == u_mutant.fill_tried_q));
@@ -231,7 +253,21 @@ module nfe_uoc_build_equiv_top
     assert (u_original.fill_tried_q == u_mutant.fill_tried_q);
 `endif
     assert (u_original.fill_way_q == u_mutant.fill_way_q);
-    assert (!u_original.open_q || (u_original.fill_q == u_mutant.fill_q));
+  end
+
+  // the lane fields of the registered group, and the stored micro-ops of a fill
+  for (genvar lane = 0; lane < UOPQ_IN_W; lane++) begin : g_lane
+    always_comb begin
+      assert (u_original.group_lane_q[lane].fault == u_mutant.group_lane_q[lane].fault);
+      assert (u_original.group_lane_q[lane].fused == u_mutant.group_lane_q[lane].fused);
+      assert (u_original.group_lane_q[lane].rvc == u_mutant.group_lane_q[lane].rvc);
+      assert (u_original.group_lane_q[lane].upper_end == u_mutant.group_lane_q[lane].upper_end);
+      assert (u_original.group_lane_q[lane].offset == u_mutant.group_lane_q[lane].offset);
+    end
+  end
+
+  for (genvar slot = 0; slot < LINE_UOPS - 1; slot++) begin : g_kept
+    always_comb assert (u_original.kept_q[slot] == u_mutant.kept_q[slot]);
   end
 
   // the records and the build buffer are compared one field at a time, since each field is a
@@ -252,32 +288,32 @@ module nfe_uoc_build_equiv_top
     end
   end
 
-  for (genvar h = 0; h < 2; h++) begin : g_held_half
-    for (genvar e = 0; e < BLOCK_UOPS; e++) begin : g_held
-      always_comb begin
-        assert (u_original.held_q[h][e].uop.instr == u_mutant.held_q[h][e].uop.instr);
-        assert (u_original.held_q[h][e].uop.einstr == u_mutant.held_q[h][e].uop.einstr);
-        assert (u_original.held_q[h][e].uop.instr2 == u_mutant.held_q[h][e].uop.instr2);
-        assert (u_original.held_q[h][e].uop.rvc == u_mutant.held_q[h][e].uop.rvc);
-        assert (u_original.held_q[h][e].uop.fused == u_mutant.held_q[h][e].uop.fused);
-        assert (u_original.held_q[h][e].uop.fu == u_mutant.held_q[h][e].uop.fu);
-        assert (u_original.held_q[h][e].uop.br == u_mutant.held_q[h][e].uop.br);
-        assert (u_original.held_q[h][e].uop.rd == u_mutant.held_q[h][e].uop.rd);
-        assert (u_original.held_q[h][e].uop.rd_v == u_mutant.held_q[h][e].uop.rd_v);
-        assert (u_original.held_q[h][e].uop.rd_fp == u_mutant.held_q[h][e].uop.rd_fp);
-        assert (u_original.held_q[h][e].uop.rs1 == u_mutant.held_q[h][e].uop.rs1);
-        assert (u_original.held_q[h][e].uop.rs1_v == u_mutant.held_q[h][e].uop.rs1_v);
-        assert (u_original.held_q[h][e].uop.rs1_fp == u_mutant.held_q[h][e].uop.rs1_fp);
-        assert (u_original.held_q[h][e].uop.rs2 == u_mutant.held_q[h][e].uop.rs2);
-        assert (u_original.held_q[h][e].uop.rs2_v == u_mutant.held_q[h][e].uop.rs2_v);
-        assert (u_original.held_q[h][e].uop.rs2_fp == u_mutant.held_q[h][e].uop.rs2_fp);
-        assert (u_original.held_q[h][e].uop.rs3 == u_mutant.held_q[h][e].uop.rs3);
-        assert (u_original.held_q[h][e].uop.rs3_v == u_mutant.held_q[h][e].uop.rs3_v);
-        assert (u_original.held_q[h][e].uop.imm == u_mutant.held_q[h][e].uop.imm);
-        assert (u_original.held_q[h][e].uop.parity == u_mutant.held_q[h][e].uop.parity);
-        assert (u_original.held_q[h][e].parcel == u_mutant.held_q[h][e].parcel);
-        assert (u_original.held_q[h][e].len == u_mutant.held_q[h][e].len);
-      end
+  for (genvar e = 0; e < BLOCK_UOPS; e++) begin : g_held
+    always_comb begin
+      assert (u_original.held_q[e].uop.instr == u_mutant.held_q[e].uop.instr);
+      assert (u_original.held_q[e].uop.einstr == u_mutant.held_q[e].uop.einstr);
+      assert (u_original.held_q[e].uop.instr2 == u_mutant.held_q[e].uop.instr2);
+      assert (u_original.held_q[e].uop.rvc == u_mutant.held_q[e].uop.rvc);
+      assert (u_original.held_q[e].uop.fused == u_mutant.held_q[e].uop.fused);
+      assert (u_original.held_q[e].uop.fu == u_mutant.held_q[e].uop.fu);
+      assert (u_original.held_q[e].uop.br == u_mutant.held_q[e].uop.br);
+      assert (u_original.held_q[e].uop.rd == u_mutant.held_q[e].uop.rd);
+      assert (u_original.held_q[e].uop.rd_v == u_mutant.held_q[e].uop.rd_v);
+      assert (u_original.held_q[e].uop.rd_fp == u_mutant.held_q[e].uop.rd_fp);
+      assert (u_original.held_q[e].uop.rs1 == u_mutant.held_q[e].uop.rs1);
+      assert (u_original.held_q[e].uop.rs1_v == u_mutant.held_q[e].uop.rs1_v);
+      assert (u_original.held_q[e].uop.rs1_fp == u_mutant.held_q[e].uop.rs1_fp);
+      assert (u_original.held_q[e].uop.rs2 == u_mutant.held_q[e].uop.rs2);
+      assert (u_original.held_q[e].uop.rs2_v == u_mutant.held_q[e].uop.rs2_v);
+      assert (u_original.held_q[e].uop.rs2_fp == u_mutant.held_q[e].uop.rs2_fp);
+      assert (u_original.held_q[e].uop.rs3 == u_mutant.held_q[e].uop.rs3);
+      assert (u_original.held_q[e].uop.rs3_v == u_mutant.held_q[e].uop.rs3_v);
+      assert (u_original.held_q[e].uop.imm == u_mutant.held_q[e].uop.imm);
+      assert (u_original.held_q[e].uop.parity == u_mutant.held_q[e].uop.parity);
+      assert (u_original.held_q[e].parcel == u_mutant.held_q[e].parcel);
+      assert (u_original.held_q[e].len == u_mutant.held_q[e].len);
+      assert (u_original.arrived_q[e].uop == u_mutant.arrived_q[e].uop);
+      assert (u_original.arrived_q[e].offset == u_mutant.arrived_q[e].offset);
     end
   end
 

@@ -837,9 +837,16 @@ module tb_uoc
       foreach (line_here[l]) if (line_here[l]) lines.push_back(l);
       if (lines.size() > 0) begin
         longint unsigned victim;
+        longint unsigned pending_line;
         victim = lines[below(lines.size())];
         evict(victim);
-        if (below(2) == 0) gen_line(victim);
+
+        // the micro-ops of a block waiting for its lookup were taken from memory already, so a
+        // line that it reads keeps its bytes
+        pending_line = translate(pending.start) >> 6;
+        if (below(2) == 0 &&
+            !(pending_valid && (victim == pending_line || victim == pending_line + 1)))
+          gen_line(victim);
       end
     end
     if (!rst && !rep_valid && chance(p_stray)) begin
@@ -1459,6 +1466,24 @@ module tb_uoc
           replace_block(UOC_WAYS + k - 1, 2);
           replace_block(2 * UOC_WAYS, 2);
         end
+      end
+      "uoc_replace_age_on_decline_only": begin
+        // windows 0 to 5 fill the six ways and are streamed, so every way is used. A data parity
+        // error in the line of window 3 frees its way, and window 3 is built again into it
+        // without ageing any other line. Once window 3 is streamed every way is used again, so
+        // window 6 is declined, and windows 0 to 5 still hit.
+        for (int i = 0; i < UOC_WAYS; i++) replace_block(i, 2);
+        for (int i = 0; i < UOC_WAYS; i++) replace_block(i, 1);
+        for (int w = 0; w < UOC_WAYS; w++) begin
+          if (dut.u_tags.valid_q[0][w] &&
+              (dut.u_tags.tag_q[0][w].vtag == nfe_uoc_pkg::VTAG_W'(replace_va(3) >> 9)))
+            flip_data(0, w, 0);
+        end
+        replace_block(3, 2);
+        replace_block(3, 1);
+        replace_block(UOC_WAYS, 2);
+        for (int i = 0; i < UOC_WAYS; i++) replace_block(i, 1);
+        replace_block(UOC_WAYS, 2);
       end
       default: fail($sformatf("no scenario %s", name));
     endcase
