@@ -267,6 +267,10 @@ id  status     reason
                behind
 76  drawn      as row 69, with ``.fint``
 77  drawn      as row 69, with ``.cont``
+33  equivalent line gone when the build buffer of the micro-op cache took the decoder
+               groups into registers, which replaced ``fill_q`` by a count per window
+83  killed     line gone when the fill of the micro-op cache build gained a cycle
+               in which it registers the stored micro-ops
 === ========== =====================================================================
 
 Row 39 was rewritten before it was removed: when its line changed, its old and
@@ -332,7 +336,7 @@ these lines into its output. The script fails when a row was not run,
 when a proof failed, or when a survivor is neither waived nor recorded as
 ``survived``. A row recorded as ``survived`` is an open finding listed among
 the known issues of the README, and the script names it as a known survivor.
-Rows 93 and 115 have that status at present. A row recorded as killed that
+Row 115 has that status at present. A row recorded as killed that
 survives fails the target.
 
 ================== =================== ==========================================
@@ -380,14 +384,14 @@ The harness of a mutant is compiled at ``-O0`` (``HARNESS_OPT``) in place of
 settings and every checker of the default build. The unit benches keep their
 own optimization levels.
 
-Proofs start first, because the miter of row 33 takes longest, then the seed
+Proofs start first, because the build miters take longest, then the seed
 builds and then the rows, each ordered by the kind of test so that the largest
 builds start first.
 
 Results
 -------
 
-The table holds 115 rows, 58 of control and 57 of datapath lines.
+The table holds 113 rows, 56 of control and 57 of datapath lines.
 
 ======= ======= ====== ======== ========== ======== ========
 unit    control data   killed   equivalent waived   survived
@@ -398,8 +402,8 @@ ctrl    4       2      5        0          1        0
 decode  12      17     28       0          0        1
 fetch   5       3      8        0          0        0
 ftq     1       0      1        0          0        0
-uoc     25      24     45       3          0        1
-total   58      57     106      5          2        2
+uoc     23      24     45       2          0        0
+total   56      57     106      4          2        1
 ======= ======= ====== ======== ========== ======== ========
 
 The first full run of the table took 44 minutes 28 seconds with
@@ -533,16 +537,17 @@ appended block.
 
 Rows 84 and 93 change only which lines stay resident. Row 84 clears the other
 lines of the victim's window in every cycle without a line write, and row 93
-ages a line in every cycle of the write phase. They name the harness on
+ages a line in every cycle of the write phase. They named the harness on
 ``sw/uoc_half.elf`` with ``--expect-hit-rate 95``, the top-level run whose
-figure lies nearest its target. In the clean-clone CI runs of this release
-that test killed row 84 (the hit rate fell below 95%) and not row 93, so row
-84 is recorded as killed and row 93 as survived.
+figure lies nearest its target. In the clean-clone CI runs of that release
+the test killed row 84 (the hit rate fell below 95%) and not row 93. Row 93
+now names the replacement case ``uoc_replace_age_on_decline_only`` (see
+Replacement order), which kills it in 74 seconds with the build.
 
 Replacement order
 ~~~~~~~~~~~~~~~~~
 
-Two directed cases of the micro-op cache testbench check the replacement
+Three directed cases of the micro-op cache testbench check the replacement
 order at the ports of ``nfe_uoc``. ``make tb-uoc-replace`` builds the
 testbench at 64 sets and runs only these cases, and ``make test`` runs the
 target at 64 and 16 sets. ``make tb-uoc`` runs the round-robin case at both
@@ -561,9 +566,17 @@ case                        sequence and expected result
                             again, and one more window is built. That window
                             must hit, the k-th new window alone must miss, and
                             the declined window must never hit.
+``uoc_replace_age_on_decline_only``
+                            Six windows fill the set and are streamed. A data
+                            parity error in the line of the fourth frees its
+                            way, and that window is built into it again and
+                            streamed. A seventh window must then miss twice,
+                            because every way is used, and the first six must
+                            hit, because a write that is not declined ages no
+                            line.
 =========================== ====================================================
 
-Each step of the aging case starts from FENCE.I, and neither case depends on
+Each step of the aging case starts from FENCE.I, and no case depends on
 where the pointer stands before the fill. The aging case found that the victim
 search wrapped its way index at 8 rather than at the way count, so that with
 the pointer at 3 to 5 a line write waited for the next redirect although a way
@@ -662,24 +675,22 @@ equal. Both copies start from one arbitrary state, and the first cycle is held
 in reset. Only an unbounded result (k-induction or PDR) counts as a proof.
 Each miter was also shown to fail on a fault that is not equivalent.
 
-Row 33
-~~~~~~
+Build miter
+~~~~~~~~~~~
 
-The mutant resets ``fill_q`` of ``nfe_uoc_build`` to all ones.
-``fill_q`` is read only while ``open_q`` is set, and every branch that sets
-``open_q`` writes ``fill_q`` as well, so the reset value is never seen.
-
-The miter (``nfe_uoc_build_equiv_top.sv``) runs at the default size, SETS 64
-and WAYS 6. It holds the paired state as immediate assertions in the cycle
-itself, one per register and one per field of ``rec_q``, ``held_q``,
-``wrec_q`` and ``prec_q``: every register of the two copies is equal, except
-``fill_q``, which is equal while ``open_q`` is set. The invariant is then
-1-inductive, and each check is an equality of two state variables. The
+The miter of ``nfe_uoc_build`` (``nfe_uoc_build_equiv_top.sv``) was written
+for row 33, which reset ``fill_q`` to all ones and was proved equivalent
+before its line went (see Removed rows). It holds the paired state as
+immediate assertions in the cycle itself, one per register and one per field
+of ``rec_q``, ``group_lane_q``, ``arrived_q``, ``held_q``, ``kept_q``,
+``wrec_q`` and ``prec_q``: every register of the two copies is equal. The
+invariant is then 1-inductive, and each check is an equality of two state
+variables. The
 outputs are compared field by field at each clock edge. The interface signals
 are driven from ports of the formal top, because interface signals that are
 left undriven become separate free inputs of each copy.
 
-``33.sby`` sets undriven bits to 0 in both copies (``setundef -undriven
+Each of its ``.sby`` files sets undriven bits to 0 in both copies (``setundef -undriven
 -zero``) rather than to a free value in each. These bits are of two kinds, as
 read from the netlist and the RTL and not checked by a tool: the values that
 the frontend gives loop and function temporaries on paths that do not assign
@@ -689,7 +700,7 @@ round-robin search reads only from the arbitrary first state. With a free
 value in each copy the goals on the line write outputs and the block totals
 did not return within 60 seconds each.
 
-The miter passes by k-induction at depth 1 with ``smtbmc bitwuzla``, in 224
+Row 33 passed by k-induction at depth 1 with ``smtbmc bitwuzla``, in 224
 seconds at a load average of 3 to 8, most of it the induction step. With
 ``smtbmc yices`` and ``boolector`` the induction step had not returned after
 5 and 4 minutes, and ``abc pdr``, ``eqy`` and ``equiv_induct`` gave no
@@ -700,8 +711,8 @@ result within 15 to 18 minutes. The miter fails its base case at step 1 with
 Rows 87 and 107
 ~~~~~~~~~~~~~~~
 
-Both rows use the miter of row 33. Row 107 changes no register, so the paired
-state of row 33 holds as it is. For row 87, ``87.sby`` defines ``ROW_87``, which
+Both rows use the build miter. Row 107 changes no register, so the paired
+state holds as it is. For row 87, ``87.sby`` defines ``ROW_87``, which
 pairs ``fill_tried_q`` only while ``busy_q`` is set, in the first-cycle
 assumption and in the assertion. ``fill_tried_q`` is read only through
 ``fill_want``, which needs ``busy_q``, and it is cleared in every cycle without
@@ -712,7 +723,9 @@ seconds a row in CI, so both miters run at 16 sets, the smallest size that the
 sweeps build. Neither mutated line reads the set index. At 16 sets they took
 543 and 552 seconds (356 and 276 seconds of processor time) at a load average
 near 12. A first run of row 87 without the pairing in the
-first-cycle assumption failed its base case in step 0, as expected.
+first-cycle assumption failed its base case in step 0, as expected. After the
+build buffer took its inputs into registers, the miter pairs the new
+registers as well, and rows 87 and 107 passed in 82 and 257 seconds at 16 sets.
 
 Row 49
 ~~~~~~
