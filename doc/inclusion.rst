@@ -262,9 +262,11 @@ the build buffer at once.
 Results
 -------
 
-Measured by ``make model`` (dv/model/run.sh) with 8 threads. Times are wall
-clock for the verifier alone. The whole target, with rumur and the C
-compiler, takes under two minutes.
+Measured by ``make model`` (dv/model/run.sh). Times are wall clock for the
+verifier alone. The message model ran with 8 threads. The pipeline model, with
+its third decode stage, ran on one core (``taskset``) beside other jobs, so
+its time is not comparable with the 68 s that it took with two stages and 8
+threads.
 
 .. list-table::
    :header-rows: 1
@@ -280,9 +282,9 @@ compiler, takes under two minutes.
      - 5 s
      - no error
    * - nfe_incl_pipe
-     - 80,008
-     - 6,386,157
-     - 68 s
+     - 286,818
+     - 22,836,121
+     - 573 s
      - no error
 
 Decisions
