@@ -544,6 +544,12 @@ the test killed row 84 (the hit rate fell below 95%) and not row 93. Row 93
 now names the replacement case ``uoc_replace_age_on_decline_only`` (see
 Replacement order), which kills it in 74 seconds with the build.
 
+When the build buffer took its decoder groups and block records into registers
+and its fill gained a cycle, rows 33 and 83 lost their lines (see Removed
+rows). The other 31 rows of ``nfe_uoc_build.sv`` that name a test were run
+again with ``MUTANT_JOBS=1`` and ``MUTANT_THREADS=1``, and every one was
+killed by its test.
+
 Replacement order
 ~~~~~~~~~~~~~~~~~
 
