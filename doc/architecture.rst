@@ -917,8 +917,8 @@ unit sees the same redirect, because the receiver drops the transfer itself.
 the redirect, and the FTQ and ``nfe_ctrl`` apply it. ``nfe_ftq`` drives
 ``f_valid`` and ``pf_valid`` without it, and the I-cache and its prefetcher
 take no block under a redirect. ``nfe_decode`` drives ``uop.valid`` without
-it, and the skid buffer and the micro-op queue drop a write in the cycle of a
-flushing redirect. For the same reason ``nfe_ctrl`` drives ``tr_take`` from
+it, and the decode-side register of the micro-op queue drops a write in the
+cycle of a flushing redirect. For the same reason ``nfe_ctrl`` drives ``tr_take`` from
 its training hold alone and the FTQ trains only a valid entry, and
 ``nfe_ftq`` drives ``ev_full_o`` without the debug halt, which ``nfe_ctrl``
 applies to the event.

@@ -259,7 +259,7 @@ test                                      testbench
 ``tb-uoc-replace``                        the replacement order cases of ``dv/tb/uoc``
                                           at 64 sets
 ``tb-prim``                               the make target of the same name, the
-                                          FIFO, skid, arbiter and ``nfe_ram_1r1w``
+                                          FIFO, arbiter and ``nfe_ram_1r1w``
                                           benches
 ``case NAME``                             directed testbench ``dv/tb/directed/NAME.sv``
 ``harness ARGS``                          top-level harness run ``obj/nfe_harness ARGS``

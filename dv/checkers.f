@@ -10,7 +10,6 @@ dv/checkers/nfe_tage_hist_chk.sv
 dv/checkers/nfe_ubtb_chk.sv
 dv/checkers/nfe_uopq_chk.sv
 dv/checkers/nfe_fifo_chk.sv
-dv/checkers/nfe_skid_chk.sv
 dv/checkers/nfe_arb_rr_chk.sv
 dv/checkers/nfe_succ_chk.sv
 dv/checkers/nfe_uoc_chk.sv

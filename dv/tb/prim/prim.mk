@@ -3,11 +3,11 @@ TB_PRIM_SEEDS ?= 1 2 3
 TB_PRIM_CYCLES ?= 50000
 TB_PRIM_RAMS := ram_d128_w56 ram_d128_w64 ram_d32_w8 ram_d256_w120
 TB_PRIM_MACRO_RAMS := ram_asap7_d128_w56 ram_asap7_d1024_w2_macro ram_asap7_d64_w490 ram_asap7_d32_w490
-TB_PRIM_BENCHES := fifo_depth4 fifo_depth5 fifo_depth1 skid arb_n5 arb_n8 \
+TB_PRIM_BENCHES := fifo_depth4 fifo_depth5 fifo_depth1 arb_n5 arb_n8 \
   $(TB_PRIM_RAMS) $(addsuffix _macro,$(TB_PRIM_RAMS)) $(TB_PRIM_MACRO_RAMS)
 TB_PRIM_MODELS := syn/models/fakeregfile_32x46.sv syn/models/fakeregfile_64x64.sv syn/models/fakeregfile_128x64.sv
 
-tb_prim_top = $(if $(filter fifo%,$(1)),tb_nfe_fifo,$(if $(filter arb%,$(1)),tb_nfe_arb_rr,$(if $(filter ram%,$(1)),tb_nfe_ram_1r1w,tb_nfe_skid)))
+tb_prim_top = $(if $(filter fifo%,$(1)),tb_nfe_fifo,$(if $(filter arb%,$(1)),tb_nfe_arb_rr,tb_nfe_ram_1r1w))
 tb_prim_param = $(if $(filter fifo%,$(1)),-GDEPTH=$(patsubst fifo_depth%,%,$(1)),$(if $(filter arb%,$(1)),-GN=$(patsubst arb_n%,%,$(1)),$(if $(filter ram%,$(1)),$(call tb_prim_ram_param,$(1)))))
 
 # ram benches are named ram[_asap7]_d<depth>_w<width>[_macro]
@@ -21,17 +21,17 @@ tb_prim_macros = $(if $(filter ram_asap7%,$(1)),+define+NFE_ASAP7_MACROS $(TB_PR
 
 tb-builds: $(foreach bench,$(TB_PRIM_BENCHES),$(TB_BUILD)/prim/$(bench)/tb_prim)
 
-$(TB_BUILD)/prim/%/tb_prim: rtl/common.f rtl/common/nfe_fifo.sv rtl/common/nfe_skid.sv rtl/common/nfe_arb_rr.sv \
+$(TB_BUILD)/prim/%/tb_prim: rtl/common.f rtl/common/nfe_fifo.sv rtl/common/nfe_arb_rr.sv \
   rtl/common/nfe_ram_1r1w.sv $(TB_PRIM_MODELS) \
-  dv/checkers/nfe_fifo_chk.sv dv/checkers/nfe_skid_chk.sv dv/checkers/nfe_arb_rr_chk.sv \
-  dv/tb/prim/tb_nfe_fifo.sv dv/tb/prim/tb_nfe_skid.sv dv/tb/prim/tb_nfe_arb_rr.sv \
+  dv/checkers/nfe_fifo_chk.sv dv/checkers/nfe_arb_rr_chk.sv \
+  dv/tb/prim/tb_nfe_fifo.sv dv/tb/prim/tb_nfe_arb_rr.sv \
   dv/tb/prim/tb_nfe_ram_1r1w.sv dv/tb/prim/prim.mk
 	@mkdir -p $(@D)
 	@$(if $(filter ram_asap7%,$*),$(call tb_prim_macro_check,$*))
 	@$(TB_VERILATOR) --binary $(TB_VFLAGS) $(TB_QUICK_CXX) --top-module $(call tb_prim_top,$*) \
 	  $(call tb_prim_param,$*) $(call tb_prim_macros,$*) -Mdir $(@D) -o tb_prim \
-	  rtl/common/nfe_fifo.sv rtl/common/nfe_skid.sv rtl/common/nfe_arb_rr.sv rtl/common/nfe_ram_1r1w.sv \
-	  dv/checkers/nfe_fifo_chk.sv dv/checkers/nfe_skid_chk.sv dv/checkers/nfe_arb_rr_chk.sv \
+	  rtl/common/nfe_fifo.sv rtl/common/nfe_arb_rr.sv rtl/common/nfe_ram_1r1w.sv \
+	  dv/checkers/nfe_fifo_chk.sv dv/checkers/nfe_arb_rr_chk.sv \
 	  dv/tb/prim/$(call tb_prim_top,$*).sv > $(@D)/build.log 2>&1 \
 	  || { echo "tb-prim: FAIL, $* does not build (see $(@D)/build.log)"; exit 1; }
 
