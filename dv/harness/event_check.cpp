@@ -20,6 +20,7 @@ constexpr uint64_t kMissSlack = 3;
 constexpr uint64_t kInstallHold = 5;
 constexpr size_t kTraceCycles = 256;
 constexpr uint64_t kVpnMask = (1ull << 27) - 1;
+constexpr size_t kFtqMaxDepth = 64;
 
 // cycles after redirect_valid_i of a hit redirect without a stall, at the observation points
 constexpr uint64_t kHitLatency = 5;
@@ -59,10 +60,18 @@ struct Sample {
   bool dec_pop = false;
   unsigned dec_idx = 0;
   bool dec_hit = false;
+  bool uoc_wr_held = false;
   bool uoc_wr_valid = false;
-  bool uoc_wr_ready = false;
   unsigned uoc_wr_count = 0;
+  unsigned uoc_wr_idx = 0;
   unsigned write_banks = 0;
+};
+
+struct Block {
+  unsigned idx = 0;
+  uint64_t seq = 0, start = 0;
+  bool hit = false, written = false;
+  uint64_t pop_cycle = 0, write_cycle = 0;
 };
 
 struct Window {
@@ -168,10 +177,15 @@ struct State {
   std::map<unsigned, bool> counted_pop;
   uint64_t correct_blocks = 0, correct_hits = 0;
 
-  // blocks behind a fault micro-op whose start last streamed from the micro-op cache
-  std::map<unsigned, uint64_t> start_of;
-  std::map<uint64_t, bool> start_hit;
-  uint64_t faults = 0, held_hits = 0;
+  // blocks younger than a delivered fault micro-op, in fetch order by the sequence of their s0 writes
+  std::map<unsigned, Block> blocks;
+  std::deque<Block> flushed_writes;
+  uint64_t next_seq = 0;
+  bool fault_open = false;
+  Block fault_block;
+  uint64_t fault_cycle = 0;
+  uint64_t faults = 0, faults_unseen = 0, held_hits = 0, held_before = 0, faults_with_held = 0;
+  std::string stop_error;
   LatencyStats latency_hit, latency_decoded, latency_walk;
 };
 
@@ -317,14 +331,87 @@ void classify_hit(SlowHit &hit, const std::vector<Trace> &window, uint64_t prese
                (details.empty() ? "" : "; " + join(details, "; "));
 }
 
+void stop_violation(const Block &block, uint64_t delivered) {
+  if (!state.stop_error.empty()) return;
+  char text[320];
+  std::snprintf(text, sizeof text,
+                "cycle %llu: streamed micro-ops of FTQ %u (start 0x%llx, decided a %s in cycle %llu) entered the queue "
+                "behind the fault micro-op of FTQ %u (start 0x%llx, delivered in cycle %llu), before the back-end "
+                "redirect",
+                (unsigned long long)block.write_cycle, block.idx, (unsigned long long)block.start,
+                block.hit ? "hit" : "miss", (unsigned long long)block.pop_cycle, state.fault_block.idx,
+                (unsigned long long)state.fault_block.start, (unsigned long long)delivered);
+  state.stop_error = text;
+}
+
+// a hit decided for a block younger than a delivered fault micro-op counts as held when its micro-ops are still
+// out of the queue at the back-end redirect that follows the fault, in whatever order the decision, the fault's
+// delivery and the queue writes of other blocks were seen
+void track_blocks(const Sample &s) {
+  uint64_t cycle = state.now;
+
+  // decisions and queue writes name blocks already in the FTQ, and a hit can be written in its decision cycle
+  if (s.dec_pop) {
+    auto found = state.blocks.find(s.dec_idx);
+    if (found != state.blocks.end()) {
+      found->second.hit = s.dec_hit;
+      found->second.pop_cycle = cycle;
+    }
+  }
+  if (s.uoc_wr_valid) {
+    auto found = state.blocks.find(s.uoc_wr_idx);
+    if (found != state.blocks.end()) {
+      Block &block = found->second;
+      if (!block.written) block.write_cycle = cycle;
+      block.written = true;
+      if (state.fault_open && block.seq > state.fault_block.seq) stop_violation(block, state.fault_cycle);
+    }
+  }
+
+  if (s.s0_wr && !s.s1_override) {
+    Block block;
+    block.idx = s.s0_idx;
+    block.seq = ++state.next_seq;
+    block.start = s.s0_start;
+    state.blocks[s.s0_idx] = block;
+  }
+
+  if (!s.redirect_valid) return;
+  auto named = state.blocks.find(s.redirect_idx);
+  uint64_t keep = named == state.blocks.end() ? 0 : named->second.seq;
+  bool back_end = s.redirect_cause != kPredecodeCause;
+  uint64_t held = 0;
+  for (auto entry = state.blocks.begin(); entry != state.blocks.end();) {
+    const Block &block = entry->second;
+    if (block.seq <= keep) {
+      ++entry;
+      continue;
+    }
+    if (back_end && state.fault_open && block.seq > state.fault_block.seq && block.hit && !block.written) {
+      held++;
+      state.held_before += block.pop_cycle < state.fault_cycle;
+    }
+    if (block.written) {
+      state.flushed_writes.push_back(block);
+      if (state.flushed_writes.size() > 2 * kFtqMaxDepth) state.flushed_writes.pop_front();
+    }
+    entry = state.blocks.erase(entry);
+  }
+  if (back_end && state.fault_open) {
+    state.held_hits += held;
+    state.faults_with_held += held > 0;
+    state.fault_open = false;
+  }
+}
+
 }  // namespace
 
 extern "C" void nfe_event_dpi_sample(unsigned int ftq_depth, svBit reset, svBit s0_wr, unsigned int s0_idx,
                                      unsigned long long s0_start, svBit s1_override, svBit redirect_valid, unsigned int redirect_cause,
                                      unsigned int redirect_idx, svBit tr_take, unsigned int tr_idx,
                                      svBit uoc_present, svBit dec_pop, unsigned int dec_idx, svBit dec_hit,
-                                     svBit uoc_wr_valid, svBit uoc_wr_ready, unsigned int uoc_wr_count,
-                                     unsigned int write_banks) {
+                                     svBit uoc_wr_held, svBit uoc_wr_valid, unsigned int uoc_wr_count,
+                                     unsigned int uoc_wr_idx, unsigned int write_banks) {
   Sample &s = state.sample;
   s.valid = true;
   s.depth = ftq_depth;
@@ -342,35 +429,42 @@ extern "C" void nfe_event_dpi_sample(unsigned int ftq_depth, svBit reset, svBit 
   s.dec_pop = dec_pop;
   s.dec_idx = dec_idx;
   s.dec_hit = dec_hit;
+  s.uoc_wr_held = uoc_wr_held;
   s.uoc_wr_valid = uoc_wr_valid;
-  s.uoc_wr_ready = uoc_wr_ready;
   s.uoc_wr_count = uoc_wr_count;
+  s.uoc_wr_idx = uoc_wr_idx;
   s.write_banks = write_banks;
   state.depth = ftq_depth;
   state.uoc_present = uoc_present;
   if (!reset && dec_pop) {
     state.path_of[dec_idx] = dec_hit;
     state.counted_pop[dec_idx] = false;
-    auto start = state.start_of.find(dec_idx);
-    if (start != state.start_of.end()) state.start_hit[start->second] = dec_hit;
   }
-  if (!reset && s0_wr && !s1_override) state.start_of[s0_idx] = s0_start;
+  if (!reset) track_blocks(s);
   fill_watch_blocks(reset, s0_wr, s0_idx, s0_start, s1_override, redirect_valid, dec_pop, dec_idx);
 }
 
-// the block after a delivered fault micro-op, when it is already in the FTQ and its start was streamed last time
 void uoc_fault_delivered(unsigned ftq_idx) {
   state.faults++;
-  if (!state.depth) return;
-  unsigned next = ring(ftq_idx + 1);
-  bool written = (next + state.depth - state.head) % state.depth < state.count;
-  auto start = state.start_of.find(next);
-  if (!written || start == state.start_of.end()) return;
-  auto hit = state.start_hit.find(start->second);
-  if (hit != state.start_hit.end() && hit->second) state.held_hits++;
+  auto found = state.blocks.find(ftq_idx);
+  if (found == state.blocks.end()) {
+    state.faults_unseen++;
+    return;
+  }
+  state.fault_open = true;
+  state.fault_block = found->second;
+  state.fault_cycle = state.now;
+
+  // the queue admits blocks in FTQ order, so a younger streamed write already seen followed the fault micro-op
+  for (const auto &entry : state.blocks)
+    if (entry.second.seq > state.fault_block.seq && entry.second.written) stop_violation(entry.second, state.now);
+  for (const Block &block : state.flushed_writes)
+    if (block.seq > state.fault_block.seq) stop_violation(block, state.now);
 }
 
 uint64_t uoc_held_hits() { return state.held_hits; }
+
+const std::string &uoc_stop_error() { return state.stop_error; }
 
 void events_reset(uint64_t cycle) {
   state.have_previous = false;
@@ -395,8 +489,9 @@ void events_reset(uint64_t cycle) {
   state.trace.clear();
   state.line_by_id.clear();
   state.walk_busy = false;
-  state.start_of.clear();
-  state.start_hit.clear();
+  state.blocks.clear();
+  state.flushed_writes.clear();
+  state.fault_open = false;
   state.reset_cycles.push_back(cycle);
   state.expect_first_read = true;
 }
@@ -535,12 +630,12 @@ void events_observe(const Ports &ports, uint64_t cycle) {
   t.override = s.s1_override;
   t.dec_pop = s.dec_pop;
   t.dec_idx = s.dec_idx;
-  t.queue_write = s.uoc_wr_valid && s.uoc_wr_ready;
+  t.queue_write = s.uoc_wr_held && s.uoc_wr_valid;
   t.write_banks = s.write_banks;
   state.trace.push_back(t);
   if (state.trace.size() > kTraceCycles) state.trace.pop_front();
 
-  if (s.uoc_wr_valid && s.uoc_wr_ready) {
+  if (s.uoc_wr_held && s.uoc_wr_valid) {
     state.streamed_uops += s.uoc_wr_count;
     state.uoc_wr_cycles++;
   }
@@ -728,9 +823,15 @@ void uoc_report(FILE *out) {
                  100.0 * ratio(state.hits, state.pops), (unsigned long long)state.hits, (unsigned long long)state.pops);
     std::fprintf(out, "  streamed micro-ops     %llu in %llu queue writes\n", (unsigned long long)state.streamed_uops,
                  (unsigned long long)state.uoc_wr_cycles);
-    std::fprintf(out, "  fault micro-ops        %llu, %llu with the next block in the FTQ and last streamed from the "
-                      "micro-op cache\n",
-                 (unsigned long long)state.faults, (unsigned long long)state.held_hits);
+    std::fprintf(out, "  fault micro-ops        %llu delivered, %llu of them followed by held hits; %llu held hits, %llu of "
+                      "them decided before the fault was delivered\n",
+                 (unsigned long long)state.faults, (unsigned long long)state.faults_with_held,
+                 (unsigned long long)state.held_hits, (unsigned long long)state.held_before);
+    std::fprintf(out, "  counted as blocks younger than the fault's block, decided as hits at dec_pop, with no "
+                      "u_uoc_wr_if write before the back-end redirect that follows the fault\n");
+    if (state.faults_unseen)
+      std::fprintf(out, "  %llu fault micro-ops of blocks not seen at the s0 write, not counted\n",
+                   (unsigned long long)state.faults_unseen);
   }
   auto line = [&](const char *name, const LatencyStats &l, unsigned target) {
     if (!l.count) {

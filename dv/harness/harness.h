@@ -325,6 +325,7 @@ void uoc_latency_report(FILE *out, const std::string &program, uint32_t seed);
 void uoc_delivered(unsigned ftq_idx);
 void uoc_fault_delivered(unsigned ftq_idx);
 uint64_t uoc_held_hits();
+const std::string &uoc_stop_error();
 
 // hooks for further checkers, weak so that a build may leave them out
 void harness_hook_reset();

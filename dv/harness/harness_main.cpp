@@ -340,6 +340,7 @@ int main(int argc, char **argv) {
       if (!problem.empty()) failure = "cycle " + std::to_string(cycle) + ": " + problem;
       events_observe(ports, cycle);
       backend.observe(ports, cycle);
+      if (failure.empty()) failure = uoc_stop_error();
       if (backend.failed() && failure.empty()) failure = backend.error();
     }
     if (harness_hook_cycle) harness_hook_cycle(cycle, ports);
@@ -567,8 +568,8 @@ int main(int argc, char **argv) {
                 std::to_string(options.expect_tage_decrements);
   }
   if (options.expect_held_hits && failure.empty() && uoc_held_hits() < options.expect_held_hits)
-    failure = "fault micro-ops with the next block last streamed from the micro-op cache " +
-              std::to_string(uoc_held_hits()) + ", expected at least " + std::to_string(options.expect_held_hits);
+    failure = "hits held behind a fault micro-op " + std::to_string(uoc_held_hits()) + ", expected at least " +
+              std::to_string(options.expect_held_hits);
   if (options.axi_errors && axi.error_lines() == 0 && failure.empty())
     failure = "--axi-errors asked for, but no line could be given an error";
   return finish(failure.empty(), failure);

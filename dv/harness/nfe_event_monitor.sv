@@ -29,9 +29,10 @@ module nfe_event_monitor
     input bit dec_pop,
     input int unsigned dec_idx,
     input bit dec_hit,
+    input bit uoc_wr_held,
     input bit uoc_wr_valid,
-    input bit uoc_wr_ready,
     input int unsigned uoc_wr_count,
+    input int unsigned uoc_wr_idx,
     input int unsigned write_banks
   );
 
@@ -60,7 +61,7 @@ module nfe_event_monitor
                          redirect.valid, 32'(redirect.cause), 32'(redirect.ftq_idx),
                          ftq_ctrl.tr_take && ftq_ctrl.tr_valid,
                          32'(ftq_ctrl.tr_idx), uoc_present, dec_pop, 32'(dec_idx), dec_hit, uoc_wr.held,
-                         uoc_wr.valid, 32'($countones(uoc_wr.uop_v)), 32'(write_banks));
+                         uoc_wr.valid, 32'($countones(uoc_wr.uop_v)), 32'(uoc_wr.ftq_idx), 32'(write_banks));
   end
 
 endmodule

@@ -155,6 +155,7 @@ high and no mispredict.
 | micro-ops per cycle, decoder path, RVC-dense fall-through loop in which 63 of 64 blocks end inside a 32-bit instruction | result only | 3.74 (3.76 sustained), 7,689 decoded blocks of 15 micro-ops in 30,817 cycles | `--elf obj/cases/rvc_straddle_decode.elf --seed 1 --ready 100` |
 | lookups replayed by a BTB or indirect-table write | result only | 2 in 150 cycles with such a write (uoc_half), 34 in 797 (calltree), where 232 further lookups read a bimodal or tagged row in the cycle of its write | same lines |
 | block-start traps, exception and interrupt redirects at offset 0 with training caught up | result only | 435, 463 and 448 of 480 traps (`trap_block_starts`), of which the next entry's training step wrote an array in 252, 257 and 265, and 59 of 97 redirects at offset 0 (`exception_interrupt_block_start`) | `--elf obj/cases/trap_block_starts.elf --seed 1 --ready 100 --resolve 2:12 --expect-block-start-traps 350` and the two lines after it, `--elf obj/cases/exception_interrupt_block_start.elf --seed 9 --ready 100 --resolve 2:12 --interrupts 40 --debug-halts 10 --expect-block-start-traps 40` |
+| micro-op cache hits held behind a fault micro-op | result only | 83 held hits behind 84 fault micro-ops (`fault_hit_younger`, one hot block behind each fault but the first). With `uop_ready_i` high half of the time, 54 of the 83 were decided before the fault was delivered | `--elf obj/cases/fault_hit_younger.elf --seed 1 --expect-held-hits 70` and the line after it with `--ready 50` |
 | line and branch coverage of the RTL | 90% | 98.1% of lines and 96.7% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
 | synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -4,688.1 ps, 2,110,691 cells, 401,948 um2, 174 macros, 151,661 flop bits, measured on the release before this one, whose micro-op cache build, training, I-cache install and decode changes it does not contain (the synthesis of this release had not finished when it was submitted). Before the FTQ training metadata and the micro-op cache line metadata moved into register files, -4,435.7 ps, 2,626,954 cells, 462,803 um2, 142 macros, 221,981 flop bits, and before the bimodal base and the tagged tables did, -4,791.7 ps, 2,733,503 cells, 490,048 um2, 176 macros, 238,378 flop bits. All three worst paths run from a register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into the decision stage's way-clear register | `make synth` |
 | synthesis of each unit alone at the slow corner, 2.5 ns, with the boundary budgets | no negative slack | `nfe_ctrl` 874.3 ps (9,686 cells, 1,370 flop bits), `nfe_decode` -466.7 ps (93,042 cells, 6,272 flop bits), `nfe_ftq` -487.3 ps (243,171 cells, 24,515 flop bits, 8 macros), `nfe_bpu` -670.5 ps (142,423 cells, 19,389 flop bits, 66 macros). The FTQ bypass and the repair read meet their exception budgets with 80.3 and 145.5 ps to spare | `make synth UNIT=nfe_ctrl` and likewise for each unit |
@@ -196,6 +197,17 @@ prediction model would see the wrong training writes. The option
 `--expect-block-start-traps N` fails a run with fewer than N such traps, and
 also fails it in a build without the prediction model, where they cannot be
 counted.
+
+Held hits are counted from the observation points too. A held hit is a block
+that s0 wrote after the block of a delivered fault micro-op, that
+`u_uoc_align_if.dec_pop` decided as a hit, and that `u_uoc_wr_if` has not
+written when the back-end redirect after the fault is applied. Fetch order is
+taken from the order of the s0 writes, so a decision counts whether it comes
+before or after the delivery of the fault. A write at `u_uoc_wr_if` of any
+block that s0 wrote after the fault's block and before that redirect fails the
+run, also when it was seen before the fault was delivered, because the queue
+admits blocks in FTQ order. The option `--expect-held-hits N` fails a run with
+fewer than N held hits.
 
 The redirect latency runs from the cycle in which `redirect_valid_i` is high
 to the first cycle that presents a micro-op, and it counts as a micro-op cache
@@ -243,6 +255,7 @@ runs, none of which fails a test:
 | the micro-BTB keeps full 41-bit tags and targets | about 2,800 flops |
 | an inclusive redirect at a 32-bit instruction on the last parcel before a page end sets the entry's end one parcel past the block limit | no stage reads that end afterwards, since training uses the recorded redirect |
 | the harness commits a micro-op only after its successor is delivered | commits closer to delivery are not exercised at the top level |
+| the stop after a fault micro-op is checked at `u_uoc_wr_if` for streamed blocks, and for decoded blocks only when one of their micro-ops is presented | a decoded block written behind a fault and flushed by the redirect before it reaches the head is not seen by the harness, nor is a fault micro-op that an interrupt flushes before its delivery. The bound queue checker (`nfe_uopq_chk`) asserts that neither producer writes while the queue's own `open` is low, which does not catch an `open` that stays high after a fault |
 | without `u_icache_fill_if`, the harness takes every block of a read's line that was in fetch after the buffer's previous last beat as a possible allocating lookup, with every privilege that `priv_i` showed while the block was in fetch, and takes a block's lines from the page tables in memory and from every L2 TLB walk of its page since reset | a read first presented after a privilege change, whose line belongs to a block that the change flushed, is accepted with either privilege (44 of 1,446 reads on the seed 41 line, 16 of 299 on seed 34 and 12 of 130 on `priv_change_fills`). A read presented before the change is held to the privilege before it |
 | stall events 1, 2 and 8 are checked by the harness against windows and bounds, not cycle by cycle | their conditions are not visible at the ports |
 | the harness names the stage that held a slow hit redirect from the cycles of the s0 write, decision and first queue write of its block, and lists what the ports showed in those cycles | that evidence coincides with the delay and is not shown to cause it |
