@@ -155,7 +155,7 @@ high and no mispredict.
 | micro-ops per cycle, decoder path, RVC-dense fall-through loop in which 63 of 64 blocks end inside a 32-bit instruction | result only | 3.74 (3.76 sustained), 7,689 decoded blocks of 15 micro-ops in 30,817 cycles | `--elf obj/cases/rvc_straddle_decode.elf --seed 1 --ready 100` |
 | lookups replayed by a BTB or indirect-table write | result only | 2 in 150 cycles with such a write (uoc_half), 34 in 797 (calltree), where 232 further lookups read a bimodal or tagged row in the cycle of its write | same lines |
 | block-start traps, exception and interrupt redirects at offset 0 with training caught up | result only | 435, 463 and 448 of 480 traps (`trap_block_starts`), of which the next entry's training step wrote an array in 252, 257 and 265, and 59 of 97 redirects at offset 0 (`exception_interrupt_block_start`) | `--elf obj/cases/trap_block_starts.elf --seed 1 --ready 100 --resolve 2:12 --expect-block-start-traps 350` and the two lines after it, `--elf obj/cases/exception_interrupt_block_start.elf --seed 9 --ready 100 --resolve 2:12 --interrupts 40 --debug-halts 10 --expect-block-start-traps 40` |
-| micro-op cache hits held behind a fault micro-op | result only | 83 held hits behind 84 fault micro-ops (`fault_hit_younger`, one hot block behind each fault but the first). With `uop_ready_i` high half of the time, 54 of the 83 were decided before the fault was delivered | `--elf obj/cases/fault_hit_younger.elf --seed 1 --expect-held-hits 70` and the line after it with `--ready 50` |
+| micro-op cache hits held behind a fault micro-op | result only | 83 held hits behind 84 fault micro-ops (`fault_hit_younger`, every one of them the first block of the hot code). With `uop_ready_i` high half of the time, 54 of the 83 were decided before the fault was delivered | `--elf obj/cases/fault_hit_younger.elf --seed 1 --expect-held-hits 70` and the line after it with `--ready 50` |
 | line and branch coverage of the RTL | 90% | 98.1% of lines and 96.7% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
 | synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -4,688.1 ps, 2,110,691 cells, 401,948 um2, 174 macros, 151,661 flop bits, measured on the release before this one, whose micro-op cache build, training, I-cache install and decode changes it does not contain (the synthesis of this release had not finished when it was submitted). Before the FTQ training metadata and the micro-op cache line metadata moved into register files, -4,435.7 ps, 2,626,954 cells, 462,803 um2, 142 macros, 221,981 flop bits, and before the bimodal base and the tagged tables did, -4,791.7 ps, 2,733,503 cells, 490,048 um2, 176 macros, 238,378 flop bits. All three worst paths run from a register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into the decision stage's way-clear register | `make synth` |
 | synthesis of each unit alone at the slow corner, 2.5 ns, with the boundary budgets | no negative slack | `nfe_ctrl` 874.3 ps (9,686 cells, 1,370 flop bits), `nfe_decode` -466.7 ps (93,042 cells, 6,272 flop bits), `nfe_ftq` -487.3 ps (243,171 cells, 24,515 flop bits, 8 macros), `nfe_bpu` -670.5 ps (142,423 cells, 19,389 flop bits, 66 macros). The FTQ bypass and the repair read meet their exception budgets with 80.3 and 145.5 ps to spare | `make synth UNIT=nfe_ctrl` and likewise for each unit |
