@@ -18,6 +18,7 @@ module nfe_uoc_chk
     input logic [IC_SET_W-1:0] inval_set_i,
     input logic [IC_WAY_W-1:0] inval_way_i,
 
+    input logic lookup_read_i,
     input logic lookup_valid_i,
     input ftq_idx_t lookup_idx_i,
     input vaddr_t lookup_start_i,
@@ -34,8 +35,14 @@ module nfe_uoc_chk
     input logic [UOPQ_IN_W-1:0] stream_uop_v_i,
     input ftq_idx_t stream_idx_i,
     input logic stream_block_end_i,
-    input logic out_busy_i,
-    input logic out_keep_i,
+    input logic [STREAM_DEPTH-1:0] out_valid_i,
+    input ftq_idx_t [STREAM_DEPTH-1:0] out_idx_i,
+
+    input logic decide_i,
+    input logic decide_hit_i,
+    input ftq_idx_t decide_idx_i,
+    input logic load_i,
+    input ftq_idx_t load_idx_i,
 
     input logic ev_miss_i,
 
@@ -50,7 +57,7 @@ module nfe_uoc_chk
     input uoc_tag_t [1:0][WAYS-1:0] t2_tag_i,
 
     input logic [2:0] dq_count_i,
-    input logic dq_push_i,
+    input logic [2:0] pq_count_i,
     input logic brec_push_i,
     input logic [3:0] brec_count_i,
 
@@ -141,10 +148,40 @@ module nfe_uoc_chk
 
   logic pop;
 
-  assert property (@(posedge clk_i) disable iff (rst_i)
-      dec_valid_i && dec_pop_i && dec_hit_i |-> !gone_q[dec_idx_i] &&
-      !reported(line_set_q[dec_idx_i], cross_q[dec_idx_i], line_way_q[dec_idx_i]))
+  // a block can be decided in the cycle of its lookup
+  logic decide_gone;
+
+  always_comb begin
+    if (lookup_valid_i && (lookup_idx_i == decide_idx_i)) begin
+      decide_gone = reported(lookup_start_i[11:6], lookup_cross_i, lookup_way_i);
+    end else begin
+      decide_gone = gone_q[decide_idx_i] ||
+          reported(line_set_q[decide_idx_i], cross_q[decide_idx_i], line_way_q[decide_idx_i]);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (rst_i) decide_i && decide_hit_i |-> !decide_gone)
   else $error("nfe_uoc: hit on a block whose I-cache line was reported since its lookup");
+
+  // align takes a decision that was registered in an earlier cycle, unchanged
+  logic [IDS-1:0] decided_q;
+  logic [IDS-1:0] decided_hit_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || redirect_valid_i) begin
+      decided_q <= '0;
+    end else begin
+      if (pop) decided_q[dec_idx_i] <= 1'b0;
+      if (decide_i) begin
+        decided_q[decide_idx_i] <= 1'b1;
+        decided_hit_q[decide_idx_i] <= decide_hit_i;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      dec_valid_i |-> decided_q[dec_idx_i] && (decided_hit_q[dec_idx_i] == dec_hit_i))
+  else $error("nfe_uoc: align reads a decision for block %0d that was not registered before", dec_idx_i);
 
   // a matching window names the lines that the block's own I-cache read found
   logic way_mismatch;
@@ -171,7 +208,7 @@ module nfe_uoc_chk
   logic stale_use;
 
   always_ff @(posedge clk_i) begin
-    wr_valid_q <= !rst_i && wr_valid_i && lookup_valid_i;
+    wr_valid_q <= !rst_i && wr_valid_i && lookup_read_i;
     wr_set_q <= wr_set_i;
     wr_way_q <= wr_way_i;
   end
@@ -209,25 +246,38 @@ module nfe_uoc_chk
     end
   end
 
-  // no stream write without a hit decision
+  // no stream write without a hit decision; a predecode correction keeps the hits that the stream
+  // stage still holds after it
   logic [IDS-1:0] open_q;
-  ftq_idx_t kept_idx_q;
+  logic correction_q;
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       open_q <= '0;
-    end else if (redirect_valid_i) begin
-      open_q <= '0;
-      if (out_keep_i && out_busy_i) open_q[kept_idx_q] <= 1'b1;
+      correction_q <= 1'b0;
     end else begin
-      if (pop && dec_hit_i) open_q[dec_idx_i] <= 1'b1;
-      if (stream_valid_i && stream_ready_i && stream_block_end_i) open_q[stream_idx_i] <= 1'b0;
+      correction_q <= redirect_valid_i && !redirect_flush_all_i;
+      if (redirect_valid_i && redirect_flush_all_i) begin
+        open_q <= '0;
+      end else if (correction_q) begin
+        for (int i = 0; i < IDS; i++) begin
+          logic kept;
+          kept = 1'b0;
+          for (int e = 0; e < STREAM_DEPTH; e++) begin
+            if (out_valid_i[e] && (out_idx_i[e] == ftq_idx_t'(i))) kept = 1'b1;
+          end
+          if (!kept) open_q[i] <= 1'b0;
+        end
+      end else begin
+        if (load_i && !redirect_valid_i) open_q[load_idx_i] <= 1'b1;
+        if (stream_valid_i && stream_ready_i && stream_block_end_i) open_q[stream_idx_i] <= 1'b0;
+      end
     end
-    if (stream_valid_i) kept_idx_q <= stream_idx_i;
   end
 
   assert property (@(posedge clk_i) disable iff (rst_i)
-      stream_valid_i |-> open_q[stream_idx_i] || (pop && dec_hit_i && (dec_idx_i == stream_idx_i)))
+      stream_valid_i && !redirect_valid_i && !correction_q |->
+      open_q[stream_idx_i] || (load_i && (load_idx_i == stream_idx_i)))
   else $error("nfe_uoc: stream write of block %0d without a hit decision", stream_idx_i);
 
   // stream lanes packed from lane 0, at least one micro-op per write
@@ -246,10 +296,10 @@ module nfe_uoc_chk
   assert property (@(posedge clk_i) disable iff (rst_i) ev_miss_i == (pop && !dec_hit_i));
 
   // queues never overflow
-  assert property (@(posedge clk_i) disable iff (rst_i) dq_count_i <= 3'd4);
-  assert property (@(posedge clk_i) disable iff (rst_i)
-      dq_push_i && (dq_count_i == 3'd4) |-> pop)
+  assert property (@(posedge clk_i) disable iff (rst_i) dq_count_i <= 3'd4)
   else $error("nfe_uoc: decision queue overflow");
+  assert property (@(posedge clk_i) disable iff (rst_i) pq_count_i <= 3'd4)
+  else $error("nfe_uoc: pending block queue overflow");
   assert property (@(posedge clk_i) disable iff (rst_i) brec_count_i <= 4'd8)
   else $error("nfe_uoc: build record queue overflow");
   cover property (@(posedge clk_i) disable iff (rst_i) brec_push_i && brec_count_i == 4'd8);
@@ -298,6 +348,7 @@ bind nfe_uoc nfe_uoc_chk #(
     .inval_all_i(inval.all),
     .inval_set_i(inval.set),
     .inval_way_i(inval.way),
+    .lookup_read_i(lookup.read),
     .lookup_valid_i(lookup.valid),
     .lookup_idx_i(lookup.ftq_idx),
     .lookup_start_i(lookup.start),
@@ -312,19 +363,24 @@ bind nfe_uoc nfe_uoc_chk #(
     .stream_uop_v_i(stream.uop_v),
     .stream_idx_i(stream.ftq_idx),
     .stream_block_end_i(stream.block_end),
-    .out_busy_i(out_busy),
-    .out_keep_i(out_keep),
+    .out_valid_i(out_valid),
+    .out_idx_i(out_idx),
+    .decide_i(u_decide.decide),
+    .decide_hit_i(u_decide.decide_hit),
+    .decide_idx_i(u_decide.cand.ftq_idx),
+    .load_i(load),
+    .load_idx_i(load_idx),
     .ev_miss_i(ev_miss_o),
     .tag_valid_i(tag_valid),
     .tag_i(tag_state),
-    .t2_valid_i(u_decide.t2_valid_q),
-    .t2_start_i(u_decide.t2_q.start),
-    .t2_line_way_i(u_decide.t2_q.line_way),
-    .t2_set_i(u_decide.t2_q.set),
+    .t2_valid_i(u_decide.t2_live),
+    .t2_start_i(u_decide.t2_start_q),
+    .t2_line_way_i(lookup.line_way),
+    .t2_set_i(u_decide.t2_set_q),
     .t2_use_i(u_decide.t2_use),
     .t2_tag_i(u_decide.t2_tag_q),
-    .dq_count_i(u_decide.count_q),
-    .dq_push_i(u_decide.push),
+    .dq_count_i(u_decide.dq_count_q),
+    .pq_count_i(u_decide.pq_count_q),
     .brec_push_i(u_build.brec_push_i),
     .brec_count_i(u_build.rec_count_q),
     .rd_en_i(rd_en),

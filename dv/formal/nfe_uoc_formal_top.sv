@@ -22,14 +22,16 @@ module nfe_uoc_formal_top
     input logic inval_all,
     input logic [IC_SET_W-1:0] inval_set,
     input logic [IC_WAY_W-1:0] inval_way,
+    input logic lookup_read,
+    input vaddr_t lookup_read_start,
     input logic lookup_valid,
-    input vaddr_t lookup_start,
     input pred_t lookup_pred,
     input logic lookup_fault,
     input logic [ASID_W-1:0] lookup_asid,
     input logic lookup_cross,
     input logic [1:0][IC_WAY_W-1:0] lookup_way,
     input logic dec_pop,
+    input logic dec_fix,
     input logic str_valid,
     input ftq_idx_t str_id,
     input logic str_straddle,
@@ -39,11 +41,12 @@ module nfe_uoc_formal_top
     input ftq_idx_t build_id,
     input logic build_end,
     input uoc_line_t [1:0][WAYS-1:0] rdata,
-    input logic out_busy,
-    input logic out_done,
-    input logic out_load_done,
-    input logic [1:0][SET_W-1:0] out_set,
-    input logic [1:0][WAYS-1:0] out_ways
+    input logic [STREAM_DEPTH_W:0] out_count,
+    input logic out_ready,
+    input logic [1:0][WAYS-1:0] out_held,
+    input logic [STREAM_DEPTH-1:0] out_valid,
+    input logic [STREAM_DEPTH-1:0][1:0][SET_W-1:0] out_set,
+    input logic [STREAM_DEPTH-1:0][1:0][WAYS-1:0] out_ways
 );
 
   localparam int unsigned IDS = 64;
@@ -81,7 +84,19 @@ module nfe_uoc_formal_top
   assign u_inval_if.set = inval_set;
   assign u_inval_if.way = inval_way;
 
-  // the lookup names the lines of its own start, so the set follows the address
+  // the tag stage follows the launch by one cycle and names the lines of the launched start
+  logic read_q;
+  vaddr_t lookup_start;
+
+  always_ff @(posedge clk_i) begin
+    read_q <= lookup_read && !rst_i;
+    if (lookup_read) lookup_start <= lookup_read_start;
+  end
+
+  assume property (@(posedge clk_i) !lookup_valid || read_q);
+
+  assign u_lookup_if.read = lookup_read;
+  assign u_lookup_if.read_start = lookup_read_start;
   assign u_lookup_if.valid = lookup_valid;
   assign u_lookup_if.ftq_idx = lookup_id;
   assign u_lookup_if.start = lookup_start;
@@ -97,6 +112,7 @@ module nfe_uoc_formal_top
   assign u_lookup_if.line_way = lookup_way;
 
   assign u_align_if.dec_pop = dec_pop;
+  assign u_align_if.dec_fix = dec_fix;
   assign u_align_if.str_valid = str_valid;
   assign u_align_if.str_ftq_idx = str_id;
   assign u_align_if.str_straddle = str_straddle;
@@ -139,6 +155,8 @@ module nfe_uoc_formal_top
   way_mask_t [1:0] rd_en;
   logic [1:0][DATA_ROW_W-1:0] rd_row;
   logic load;
+  logic [HIT_SEQ_W-1:0] load_seq;
+  logic [HIT_SEQ_W-1:0] align_seq;
   ftq_idx_t load_idx;
   vaddr_t load_start;
   logic load_taken;
@@ -147,12 +165,10 @@ module nfe_uoc_formal_top
   uoc_pick_t [BLOCK_UOPS-1:0] load_pick;
   logic [1:0][SET_W-1:0] load_set;
   way_mask_t [1:0] load_ways;
-  logic out_keep;
   logic brec_push;
   uoc_brec_t brec;
   way_mask_t lock_ways;
   way_mask_t [1:0] data_busy;
-  logic ev_miss;
 
   nfe_uoc_tags #(
       .SETS  (SETS),
@@ -225,18 +241,19 @@ module nfe_uoc_formal_top
       .load_pick_o(load_pick),
       .load_set_o(load_set),
       .load_ways_o(load_ways),
-      .out_busy_i(out_busy),
-      .out_done_i(out_done),
-      .out_load_done_i(out_load_done),
+      .load_seq_o(load_seq),
+      .align_seq_o(align_seq),
+      .out_count_i(out_count),
+      .out_ready_i(out_ready),
+      .out_held_i(out_held),
+      .out_valid_i(out_valid),
       .out_set_i(out_set),
       .out_ways_i(out_ways),
-      .out_keep_o(out_keep),
       .brec_push_o(brec_push),
       .brec_o(brec),
       .lock_set_i(bc_set),
       .lock_ways_o(lock_ways),
-      .data_busy_o(data_busy),
-      .ev_miss_o(ev_miss)
+      .data_busy_o(data_busy)
   );
 
   nfe_uoc_build #(
@@ -344,10 +361,21 @@ module nfe_uoc_formal_top
   end
 
   logic hit_gone;
+  logic hit_gone_q;
   logic write_gone;
 
-  assign hit_gone = u_align_if.dec_valid && dec_pop && u_align_if.dec_hit &&
-      gone_q[u_align_if.dec_ftq_idx];
+  // a hit is decided from reports up to its decision cycle, and loaded in the next cycle
+  always_ff @(posedge clk_i) begin
+    if (lookup_valid && (lookup_id == u_decide.cand.ftq_idx)) begin
+      hit_gone_q <= names(lookup_start[11:6], lookup_cross, lookup_way);
+    end else begin
+      hit_gone_q <= gone_q[u_decide.cand.ftq_idx] ||
+          names(id_set_q[u_decide.cand.ftq_idx], id_cross_q[u_decide.cand.ftq_idx],
+                id_way_q[u_decide.cand.ftq_idx]);
+    end
+  end
+
+  assign hit_gone = u_decide.load_q && hit_gone_q;
   assign write_gone = wr_valid && gone_q[u_build.wrec_q.ftq_idx];
 
   assert property (@(posedge clk_i) rst_i || !started_q || !named);
@@ -356,9 +384,9 @@ module nfe_uoc_formal_top
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{rd_row, load, load_idx, load_start, load_taken, load_target,
-                    load_count, load_pick, load_set, load_ways, out_keep, ev_miss, wr_data, rd_en,
-                    fill_rd, fill_rd_set, fill_rd_way};
+  assign unused = ^{rd_row, load, load_idx, load_start, load_taken, load_target, load_count,
+                    load_pick, load_set, load_ways, load_seq, align_seq, wr_data, rd_en, fill_rd,
+                    fill_rd_set, fill_rd_way};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -594,9 +594,10 @@ void uoc_latency_sample(uint64_t latency, unsigned ftq_idx, uint64_t block_start
 bool events_final(std::string &err) {
   // every I-cache miss cycle lies within a fill, give or take the detection and install cycles and
   // the install hold
-  // a fetch flushed in the cycle it missed may never send its read
+  // a fetch flushed in the cycle it missed, or reset before its read could leave, may never send it
   for (uint64_t at : state.icache_cycles)
-    if (!inside(state.reads, at, kInstallHold) && !any_in(state.applied_cycles, at, at + 1)) {
+    if (!inside(state.reads, at, kInstallHold) && !any_in(state.applied_cycles, at, at + 1) &&
+        !any_in(state.reset_cycles, at, at + kMissSlack)) {
       state.mismatches[EV_ICACHE]++;
       if (state.error.empty())
         state.error = "cycle " + std::to_string(at) + ": I-cache miss event high with no AXI read within " +

@@ -242,8 +242,8 @@ bind nfe_uoc nfe_uoc_flip #(
 ) u_uoc_flip (
     .clk_i(clk_i),
     .rst_i(rst_i),
-    .t2_push_i(u_decide.push),
-    .t2_set_i(u_decide.t2_q.set),
+    .t2_push_i(u_decide.t2_take),
+    .t2_set_i(u_decide.t2_set_q),
     .t2_use_i(u_decide.t2_use),
     .load_i(load),
     .load_start_i(load_start),

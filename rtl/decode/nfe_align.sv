@@ -363,6 +363,7 @@ module nfe_align
 
   assign blk.ready = pop;
   assign uoc.dec_pop = pop;
+  assign uoc.dec_fix = waiting_q;
 
   // straddle report of a decoded block in the cycle it leaves
   assign uoc.str_valid = pop && !hit;

@@ -552,7 +552,10 @@ module nfe_icache
   assign touch_way[0] = f2_way[0];
   assign touch_way[1] = f2_way[1];
 
-  // every block that leaves the tag stage is looked up in the micro-op cache
+  // every launch is looked up in the micro-op cache, and the lookup counts when the block leaves
+  // the tag stage in the next cycle; a block that reads again is looked up again
+  assign uoc_lookup.read = launch;
+  assign uoc_lookup.read_start = launch_start;
   assign uoc_lookup.valid = out_push;
   assign uoc_lookup.ftq_idx = f2_idx_q;
   assign uoc_lookup.start = f2_start_q;

@@ -1,12 +1,13 @@
 interface nfe_uoc_align_if;
   import nfe_pkg::*;
 
-  // path of each looked-up block, head of a queue in fetch order
+  // path of each looked-up block, registered head of a queue in fetch order
   logic dec_valid;
   ftq_idx_t dec_ftq_idx;
   logic dec_hit;
   logic dec_skip;
   logic dec_pop;
+  logic dec_fix;
 
   // decoded block whose last instruction continues in the next block
   logic str_valid;
@@ -19,6 +20,7 @@ interface nfe_uoc_align_if;
       output dec_hit,
       output dec_skip,
       input dec_pop,
+      input dec_fix,
       input str_valid,
       input str_ftq_idx,
       input str_straddle
@@ -30,6 +32,7 @@ interface nfe_uoc_align_if;
       input dec_hit,
       input dec_skip,
       output dec_pop,
+      output dec_fix,
       output str_valid,
       output str_ftq_idx,
       output str_straddle

@@ -1,7 +1,13 @@
 interface nfe_uoc_lookup_if;
   import nfe_pkg::*;
 
-  // block leaving the I-cache tag stage, in fetch order
+  // block launched into the I-cache, tag compare and data read
+  logic read;
+  vaddr_t read_start;
+  logic translated;
+  logic [ASID_W-1:0] asid;
+
+  // the block read in the cycle before leaves the I-cache tag stage
   logic valid;
   ftq_idx_t ftq_idx;
   vaddr_t start;
@@ -9,8 +15,6 @@ interface nfe_uoc_lookup_if;
   logic fault;
 
   // translation of the block's page
-  logic translated;
-  logic [ASID_W-1:0] asid;
   logic [1:0] level;
   logic global_page;
 
@@ -20,6 +24,8 @@ interface nfe_uoc_lookup_if;
   logic [1:0][IC_WAY_W-1:0] line_way;
 
   modport icache(
+      output read,
+      output read_start,
       output valid,
       output ftq_idx,
       output start,
@@ -35,6 +41,8 @@ interface nfe_uoc_lookup_if;
   );
 
   modport uoc(
+      input read,
+      input read_start,
       input valid,
       input ftq_idx,
       input start,

@@ -104,12 +104,14 @@ module nfe_uoc
   vaddr_t load_target;
   logic [BLOCK_UOP_W-1:0] load_count;
   uoc_pick_t [BLOCK_UOPS-1:0] load_pick;
-  logic out_busy;
-  logic out_done;
-  logic out_load_done;
-  logic [1:0][SET_W-1:0] out_set;
-  way_mask_t [1:0] out_ways;
-  logic out_keep;
+  logic [HIT_SEQ_W-1:0] load_seq;
+  logic [HIT_SEQ_W-1:0] align_seq;
+  logic [STREAM_DEPTH_W:0] out_count;
+  way_mask_t [1:0] out_held;
+  logic [STREAM_DEPTH-1:0] out_valid;
+  ftq_idx_t [STREAM_DEPTH-1:0] out_idx;
+  logic [STREAM_DEPTH-1:0][1:0][SET_W-1:0] out_set;
+  way_mask_t [STREAM_DEPTH-1:0][1:0] out_ways;
   logic brec_push;
   uoc_brec_t brec;
   way_mask_t lock_ways;
@@ -149,18 +151,19 @@ module nfe_uoc
       .load_pick_o(load_pick),
       .load_set_o(load_set),
       .load_ways_o(load_ways),
-      .out_busy_i(out_busy),
-      .out_done_i(out_done),
-      .out_load_done_i(out_load_done),
+      .load_seq_o(load_seq),
+      .align_seq_o(align_seq),
+      .out_count_i(out_count),
+      .out_ready_i(stream.ready),
+      .out_held_i(out_held),
+      .out_valid_i(out_valid),
       .out_set_i(out_set),
       .out_ways_i(out_ways),
-      .out_keep_o(out_keep),
       .brec_push_o(brec_push),
       .brec_o(brec),
       .lock_set_i(bc_set),
       .lock_ways_o(lock_ways),
-      .data_busy_o(data_busy),
-      .ev_miss_o(ev_miss_o)
+      .data_busy_o(data_busy)
   );
 
   nfe_uoc_stream #(
@@ -170,7 +173,6 @@ module nfe_uoc
       .clk_i(clk_i),
       .rst_i(rst_i),
       .redirect(redirect),
-      .keep_i(out_keep),
       .load_i(load),
       .load_idx_i(load_idx),
       .load_start_i(load_start),
@@ -180,14 +182,20 @@ module nfe_uoc
       .load_pick_i(load_pick),
       .load_set_i(load_set),
       .load_ways_i(load_ways),
+      .load_seq_i(load_seq),
+      .align_seq_i(align_seq),
       .rdata_i(rdata),
       .stream(stream),
-      .busy_o(out_busy),
-      .done_o(out_done),
-      .load_done_o(out_load_done),
+      .count_o(out_count),
+      .held_o(out_held),
+      .valid_o(out_valid),
+      .idx_o(out_idx),
       .set_o(out_set),
       .ways_o(out_ways)
   );
+
+  // the miss event marks the decoded blocks that align takes
+  assign ev_miss_o = align.dec_pop && !align.dec_hit;
 
   // build buffer
   nfe_uoc_build #(
@@ -226,7 +234,7 @@ module nfe_uoc
   );
 
   // micro-op data, one macro per bank and way; a write never meets a read of its macro, and the
-  // build reads a line only from a macro that no lookup uses in that cycle
+  // build reads a line only from a macro that no lookup uses or holds
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     for (genvar way = 0; way < WAYS; way++) begin : g_way
       logic write;
@@ -259,11 +267,12 @@ module nfe_uoc
     end
   end
 
-  // fetch control and translation reach the unit through the lookup
+  // fetch control and translation reach the unit through the lookup, and the state ports serve the
+  // bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
   assign unused = ^{csr.enable, csr.boot_addr, csr.satp, csr.priv, csr.pmpcfg, csr.pmpaddr,
-                    tag_valid, tag_state};
+                    tag_valid, tag_state, out_idx};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

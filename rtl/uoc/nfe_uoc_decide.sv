@@ -36,7 +36,7 @@ module nfe_uoc_decide
     output logic [1:0][DATA_ROW_W-1:0] rd_row_o,
     input uoc_line_t [1:0][WAYS-1:0] rdata_i,
 
-    // hit handed to the stream stage
+    // registered hit decision for the stream stage
     output logic load_o,
     output ftq_idx_t load_idx_o,
     output vaddr_t load_start_o,
@@ -46,12 +46,16 @@ module nfe_uoc_decide
     output uoc_pick_t [BLOCK_UOPS-1:0] load_pick_o,
     output logic [1:0][SET_W-1:0] load_set_o,
     output logic [1:0][WAYS-1:0] load_ways_o,
-    input logic out_busy_i,
-    input logic out_done_i,
-    input logic out_load_done_i,
-    input logic [1:0][SET_W-1:0] out_set_i,
-    input logic [1:0][WAYS-1:0] out_ways_i,
-    output logic out_keep_o,
+    output logic [HIT_SEQ_W-1:0] load_seq_o,
+    output logic [HIT_SEQ_W-1:0] align_seq_o,
+
+    // state of the stream stage, from its registers
+    input logic [STREAM_DEPTH_W:0] out_count_i,
+    input logic out_ready_i,
+    input logic [1:0][WAYS-1:0] out_held_i,
+    input logic [STREAM_DEPTH-1:0] out_valid_i,
+    input logic [STREAM_DEPTH-1:0][1:0][SET_W-1:0] out_set_i,
+    input logic [STREAM_DEPTH-1:0][1:0][WAYS-1:0] out_ways_i,
 
     // decoded block handed to the build buffer
     output logic brec_push_o,
@@ -60,17 +64,18 @@ module nfe_uoc_decide
     // ways that a build write must not replace, and macros it must not write
     input logic [SET_W-1:0] lock_set_i,
     output logic [WAYS-1:0] lock_ways_o,
-    output logic [1:0][WAYS-1:0] data_busy_o,
-
-    output logic ev_miss_o
+    output logic [1:0][WAYS-1:0] data_busy_o
 );
 
+  localparam int unsigned PQ_DEPTH = 4;
   localparam int unsigned DQ_DEPTH = 4;
-  localparam int unsigned DQ_PTR_W = 2;
-  localparam int unsigned DQ_COUNT_W = 3;
+  localparam int unsigned PTR_W = 2;
+  localparam int unsigned COUNT_W = 3;
 
   typedef logic [WAYS-1:0] way_mask_t;
+  typedef logic [1:0][WAYS-1:0][LINE_UOPS-1:0] slot_mask_t;
 
+  // block between its coverage test and its decision
   typedef struct packed {
     ftq_idx_t ftq_idx;
     vaddr_t start;
@@ -87,11 +92,22 @@ module nfe_uoc_decide
     logic [1:0][IC_WAY_W-1:0] line_way;
     logic [1:0][SET_W-1:0] set;
     way_mask_t [1:0] ways;
+    slot_mask_t slots;
     logic [1:0] hit;
     logic [1:0] skip_next;
     logic [1:0][BLOCK_UOP_W-1:0] count;
     uoc_pick_t [1:0][BLOCK_UOPS-1:0] pick;
+    logic [1:0] read;
   } entry_t;
+
+  // decided block waiting for align
+  typedef struct packed {
+    ftq_idx_t ftq_idx;
+    logic hit;
+    logic skip;
+    logic pushed;
+    uoc_brec_t brec;
+  } decision_t;
 
   logic flush;
 
@@ -108,83 +124,105 @@ module nfe_uoc_decide
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // tag stage
-  win_t [1:0] window;
-  logic reach_second;
-  way_mask_t [1:0] match;
+  // micro-op slots that a line holds, from the start mask of its tag
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [LINE_UOPS-1:0] line_slots(uoc_tag_t tag);
+    logic [SLOT_W:0] count;
+    logic [LINE_UOPS-1:0] slots;
+    count = '0;
+    for (int p = 0; p < WIN_PARCELS; p++) count = count + (SLOT_W + 1)'(tag.starts[p]);
+    for (int s = 0; s < LINE_UOPS; s++) slots[s] = ((SLOT_W + 1)'(s) < count);
+    return slots;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign window[0] = lookup.start[VA_W-1:5];
+  // tag compare in the I-cache launch cycle
+  win_t [1:0] window;
+  way_mask_t [1:0] match;
+  way_mask_t [1:0] early_match;
+  way_mask_t [1:0] early_want;
+  logic [1:0][DATA_ROW_W-1:0] early_row;
+
+  assign window[0] = lookup.read_start[VA_W-1:5];
   assign window[1] = window[0] + WIN_W'(1);
-  assign reach_second = ({1'b0, lookup.start[4:1]} + 5'(lookup.pred.end_off)) >= 5'd16;
-  assign lk_read_o = lookup.valid;
+  assign lk_read_o = lookup.read;
 
   for (genvar w = 0; w < 2; w++) begin : g_window
     assign lk_set_o[w] = window[w][SET_W-1:0];
 
-    always_comb begin
-      for (int way = 0; way < WAYS; way++) begin
-        match[w][way] = lk_valid_i[w][way] && !lk_kill_i[w][way] &&
-            !(wr_valid_i && (wr_set_i == lk_set_o[w]) && (wr_way_i == SLOT_W'(way))) &&
-            tag_matches(lk_tag_i[w][way], window[w], lookup.translated, lookup.asid) &&
-            ((w == 0) || reach_second);
-      end
-    end
-  end
-
-  // ways whose data a lookup into an idle decision stage reads at once; the compare leaves out
-  // the kill and write terms, which depend on this read through the build buffer
-  way_mask_t [1:0] early_match;
-
-  for (genvar w = 0; w < 2; w++) begin : g_early
+    // the read leaves out the kill and write terms, which depend on it through the build buffer
     always_comb begin
       for (int way = 0; way < WAYS; way++) begin
         early_match[w][way] = lk_valid_i[w][way] &&
-            tag_matches(lk_tag_i[w][way], window[w], lookup.translated, lookup.asid) &&
-            ((w == 0) || reach_second);
+            tag_matches(lk_tag_i[w][way], window[w], lookup.translated, lookup.asid);
+        match[w][way] = early_match[w][way] && !lk_kill_i[w][way] &&
+            !(wr_valid_i && (wr_set_i == lk_set_o[w]) && (wr_way_i == SLOT_W'(way)));
       end
     end
   end
 
-  // coverage stage
+  // the window of the block start sits in the bank of start bit 5
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      logic w;
+      w = lookup.read_start[5] ^ bank[0];
+      early_want[bank] = early_match[w];
+      early_row[bank]  = DATA_ROW_W'(lk_set_o[w][SET_W-1:1]);
+    end
+  end
+
+  // coverage stage, in the I-cache tag stage of the block
   logic t2_valid_q;
-  entry_t t2_q;
+  logic [1:0] t2_read_q;
+  logic [1:0] t2_revoke;
+  vaddr_t t2_start_q;
+  logic t2_translated_q;
+  logic [ASID_W-1:0] t2_asid_q;
+  logic [1:0][SET_W-1:0] t2_set_q;
   way_mask_t [1:0] t2_match_q;
   uoc_tag_t [1:0][WAYS-1:0] t2_tag_q;
-  br_kind_e t2_kind_q;
+
+  logic [1:0] early_go;
 
   always_ff @(posedge clk_i) begin
     if (rst_i || flush) begin
       t2_valid_q <= 1'b0;
+      t2_read_q  <= '0;
     end else begin
-      t2_valid_q <= lookup.valid;
+      t2_valid_q <= lookup.read;
+      t2_read_q  <= early_go;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (lookup.valid) begin
-      t2_q.ftq_idx <= lookup.ftq_idx;
-      t2_q.start <= lookup.start;
-      t2_q.end_off <= lookup.pred.end_off;
-      t2_q.taken <= lookup.pred.taken;
-      t2_q.target <= lookup.pred.target;
-      t2_q.fault <= lookup.fault;
-      t2_q.gone <= lines_reported(lookup.start, lookup.line_cross, lookup.line_way);
-      t2_q.translated <= lookup.translated;
-      t2_q.asid <= lookup.asid;
-      t2_q.level <= lookup.level;
-      t2_q.global_page <= lookup.global_page;
-      t2_q.line_cross <= lookup.line_cross;
-      t2_q.line_way <= lookup.line_way;
-      t2_q.set <= lk_set_o;
-      t2_q.ways <= '0;
-      t2_q.hit <= '0;
-      t2_q.skip_next <= '0;
-      t2_q.count <= '0;
-      t2_q.pick <= '0;
+    if (lookup.read) begin
+      t2_start_q <= lookup.read_start;
+      t2_translated_q <= lookup.translated;
+      t2_asid_q <= lookup.asid;
+      t2_set_q <= lk_set_o;
       t2_match_q <= match;
       t2_tag_q <= lk_tag_i;
-      t2_kind_q <= lookup.pred.slot[lookup.pred.taken_slot].kind;
     end
+  end
+
+  // the final end arrives with the tag stage and decides whether the second window is used
+  logic t2_live;
+  logic reach_second;
+  way_mask_t [1:0] t2_cover_match;
+  uoc_meta_t [1:0][WAYS-1:0] t2_meta;
+  br_kind_e t2_kind;
+
+  logic t2_take;
+
+  assign t2_live = t2_valid_q && lookup.valid;
+  assign t2_take = t2_live && !flush;
+  assign reach_second = ({1'b0, t2_start_q[4:1]} + 5'(lookup.pred.end_off)) >= 5'd16;
+  assign t2_cover_match[0] = t2_match_q[0];
+  assign t2_cover_match[1] = reach_second ? t2_match_q[1] : '0;
+  assign t2_kind = lookup.pred.slot[lookup.pred.taken_slot].kind;
+
+  for (genvar w = 0; w < 2; w++) begin : g_meta
+    assign t2_meta[w] = lk_meta_i[t2_set_q[w][0]];
   end
 
   logic [1:0] t2_tag_error;
@@ -193,22 +231,15 @@ module nfe_uoc_decide
   logic [1:0] t2_skip_next;
   logic [1:0][BLOCK_UOP_W-1:0] t2_count;
   uoc_pick_t [1:0][BLOCK_UOPS-1:0] t2_pick;
-  entry_t t2_entry;
-  uoc_meta_t [1:0][WAYS-1:0] t2_meta;
-
-  // the metadata rows were read with the tags, each window from the bank of its set
-  for (genvar w = 0; w < 2; w++) begin : g_meta
-    assign t2_meta[w] = lk_meta_i[t2_q.set[w][0]];
-  end
 
   nfe_uoc_cover #(
       .WAYS(WAYS)
   ) u_cover (
-      .first_i(t2_q.start[4:1]),
-      .end_off_i(t2_q.end_off),
-      .taken_i(t2_q.taken),
-      .kind_i(t2_kind_q),
-      .match_i(t2_match_q),
+      .first_i(t2_start_q[4:1]),
+      .end_off_i(lookup.pred.end_off),
+      .taken_i(lookup.pred.taken),
+      .kind_i(t2_kind),
+      .match_i(t2_cover_match),
       .tag_i(t2_tag_q),
       .meta_i(t2_meta),
       .tag_error_o(t2_tag_error),
@@ -219,44 +250,74 @@ module nfe_uoc_decide
       .pick_o(t2_pick)
   );
 
+  entry_t t2_entry;
+
   always_comb begin
-    t2_entry = t2_q;
-    t2_entry.gone = t2_q.gone || lines_reported(t2_q.start, t2_q.line_cross, t2_q.line_way);
+    t2_entry.ftq_idx = lookup.ftq_idx;
+    t2_entry.start = t2_start_q;
+    t2_entry.end_off = lookup.pred.end_off;
+    t2_entry.taken = lookup.pred.taken;
+    t2_entry.target = lookup.pred.target;
+    t2_entry.fault = lookup.fault;
+    t2_entry.gone = lines_reported(t2_start_q, lookup.line_cross, lookup.line_way);
+    t2_entry.translated = t2_translated_q;
+    t2_entry.asid = t2_asid_q;
+    t2_entry.level = lookup.level;
+    t2_entry.global_page = lookup.global_page;
+    t2_entry.line_cross = lookup.line_cross;
+    t2_entry.line_way = lookup.line_way;
+    t2_entry.set = t2_set_q;
     t2_entry.ways = t2_use;
-    t2_entry.hit = t2_hit & {2{!t2_q.fault}};
+    for (int w = 0; w < 2; w++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        t2_entry.slots[w][way] = t2_use[w][way] ? line_slots(t2_tag_q[w][way]) : '0;
+      end
+    end
+    t2_entry.hit = t2_hit & {2{!lookup.fault}};
     t2_entry.skip_next = t2_skip_next;
     t2_entry.count = t2_count;
     t2_entry.pick = t2_pick;
+    t2_entry.read = t2_read_q & ~t2_revoke;
   end
 
-  // a window with a tag parity error is invalidated whole
-  for (genvar w = 0; w < 2; w++) begin : g_tag_clear
-    assign clr_valid_o[w] = t2_valid_q && t2_tag_error[w] && !flush;
-    assign clr_set_o[w]   = t2_q.set[w];
-    assign clr_ways_o[w]  = t2_match_q[w];
+  // tag parity errors invalidate the window in the next cycle
+  logic [1:0] tag_clr_q;
+  logic [1:0][SET_W-1:0] tag_clr_set_q;
+  way_mask_t [1:0] tag_clr_ways_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      tag_clr_q <= '0;
+    end else begin
+      tag_clr_q <= t2_tag_error & {2{t2_take}};
+    end
+    tag_clr_set_q  <= t2_set_q;
+    tag_clr_ways_q <= t2_cover_match;
   end
 
-  // decision queue, head at rd_ptr
-  entry_t [DQ_DEPTH-1:0] dq_q;
-  logic [DQ_PTR_W-1:0] rd_ptr_q;
-  logic [DQ_PTR_W-1:0] wr_ptr_q;
-  logic [DQ_COUNT_W-1:0] count_q;
-  logic [DQ_PTR_W-1:0] rd_next;
+  // blocks waiting for their decision, oldest at pq_rd_q
+  entry_t [PQ_DEPTH-1:0] pq_q;
+  logic [PTR_W-1:0] pq_rd_q;
+  logic [PTR_W-1:0] pq_wr_q;
+  logic [COUNT_W-1:0] pq_count_q;
 
-  entry_t head;
-  logic head_valid;
-  logic pop;
-  logic bypass;
-  logic early_q;
-  way_mask_t [1:0] early_en_q;
+  // the decision candidate is the oldest undecided block
+  entry_t cand;
+  logic cand_valid;
+  logic cand_from_pq;
 
-  // the coverage stage decides at once when no older block waits
-  assign rd_next = rd_ptr_q + DQ_PTR_W'(1);
-  assign bypass = (count_q == '0) && t2_valid_q && early_q;
-  assign head_valid = (count_q != '0) || bypass;
-  assign head = bypass ? t2_entry : dq_q[rd_ptr_q];
+  assign cand_from_pq = (pq_count_q != '0);
+  assign cand_valid = cand_from_pq || t2_live;
 
-  // state of the block before the head
+  always_comb begin
+    cand = cand_from_pq ? pq_q[pq_rd_q] : t2_entry;
+    if (cand_from_pq) begin
+      cand.gone = pq_q[pq_rd_q].gone ||
+          lines_reported(pq_q[pq_rd_q].start, pq_q[pq_rd_q].line_cross, pq_q[pq_rd_q].line_way);
+    end
+  end
+
+  // state of the last decided block
   logic prev_valid_q;
   ftq_idx_t prev_idx_q;
   logic prev_hit_q;
@@ -266,209 +327,345 @@ module nfe_uoc_decide
   logic [FTQ_DEPTH_MAX-1:0] str_straddle_q;
 
   logic new_start;
+  logic after_decoded;
+  logic entry_sel;
+  logic cand_try;
   logic need_str;
   logic str_known;
-  logic entry_sel;
-  logic head_cand;
-  logic head_gone;
+  logic hit_try;
 
   assign new_start = !prev_valid_q || prev_taken_q;
-  assign need_str = !new_start && !prev_hit_q;
-  assign str_known = str_valid_q[prev_idx_q];
+  assign after_decoded = !new_start && !prev_hit_q;
   assign entry_sel = new_start ? 1'b0 : (prev_hit_q ? prev_skip_q : 1'b1);
-  assign head_gone = head.gone || lines_reported(head.start, head.line_cross, head.line_way);
+  assign cand_try = cand.hit[entry_sel] && !cand.gone;
 
-  // a decoded fall-through predecessor keeps its successor decoded unless it straddles into it
-  assign head_cand = head.hit[entry_sel] && !head_gone && !(need_str && !str_straddle_q[prev_idx_q]);
+  // a decoded fall-through predecessor keeps its successor decoded unless it straddles into it,
+  // and only a block that could hit waits for that report
+  assign need_str = after_decoded && cand_try;
+  assign str_known = str_valid_q[prev_idx_q];
+  assign hit_try = cand_try && !(after_decoded && !str_straddle_q[prev_idx_q]);
 
-  // data of the head, read one cycle earlier
-  logic loaded_q;
-  logic [DQ_PTR_W-1:0] loaded_slot_q;
-  logic head_loaded;
-  logic [1:0][WAYS-1:0][LINE_UOPS-1:0] slot_error;
+  // data parity of every stored micro-op of the lines the block uses
   logic data_error;
 
-  assign head_loaded = bypass ? early_q : (loaded_q && (loaded_slot_q == rd_ptr_q));
+  always_comb begin
+    data_error = 1'b0;
+    for (int w = 0; w < 2; w++) begin
+      logic bank;
+      bank = cand.start[5] ^ w[0];
+      for (int way = 0; way < WAYS; way++) begin
+        for (int s = 0; s < LINE_UOPS; s++) begin
+          if (cand.slots[w][way][s] && (^rdata_i[bank][way][s])) data_error = 1'b1;
+        end
+      end
+    end
+  end
+
+  // decision queue toward align
+  decision_t [DQ_DEPTH-1:0] dq_q;
+  logic [PTR_W-1:0] dq_rd_q;
+  logic [PTR_W-1:0] dq_wr_q;
+  logic [COUNT_W-1:0] dq_count_q;
+
+  logic load_q;
+  ftq_idx_t load_idx_q;
+  vaddr_t load_start_q;
+  logic load_taken_q;
+  vaddr_t load_target_q;
+  logic [BLOCK_UOP_W-1:0] load_count_q;
+  uoc_pick_t [BLOCK_UOPS-1:0] load_pick_q;
+  logic [1:0][SET_W-1:0] load_set_q;
+  way_mask_t [1:0] load_ways_q;
+  logic out_space;
+  logic decide;
+  logic decide_hit;
+
+  assign out_space = (out_count_i + (STREAM_DEPTH_W + 1)'(load_q)) <
+      (STREAM_DEPTH_W + 1)'(STREAM_DEPTH);
+
+  // every window that the block uses has been read
+  logic cand_data;
+
+  assign cand_data = ((cand.ways[0] == '0) || cand.read[0]) && ((cand.ways[1] == '0) || cand.read[1]);
+
+  assign decide = cand_valid && !flush && (dq_count_q < COUNT_W'(DQ_DEPTH)) &&
+      (!need_str || str_known) && (!hit_try || (cand_data && out_space));
+  assign decide_hit = hit_try && !data_error;
+
+  // a pending block takes the coverage stage's place in the queue when it is not decided at once
+  logic pq_push;
+  logic pq_pop;
+
+  assign pq_pop  = decide && cand_from_pq;
+  assign pq_push = t2_take && !(decide && !cand_from_pq);
+
+  // macros whose output a block in flight still needs; every holder of a macro holds one row
+  logic [1:0][WAYS-1:0][DATA_ROW_W-1:0] held_row_q;
+  logic load_finish;
+  way_mask_t [1:0] hold_out;
+  way_mask_t [1:0] hold_t2;
+  way_mask_t [PQ_DEPTH-1:0][1:0] hold_pq;
+  logic [PQ_DEPTH-1:0] pq_live;
+  way_mask_t [1:0] held;
+
+  // the hit loaded this cycle frees its macros for a read when the queue takes it whole
+  assign load_finish = load_q && (out_count_i == '0) &&
+      (load_count_q <= BLOCK_UOP_W'(STREAM_W)) && out_ready_i;
+
+  always_comb begin
+    held = '0;
+    for (int bank = 0; bank < 2; bank++) begin
+      logic w;
+      w = load_start_q[5] ^ bank[0];
+      hold_out[bank] = out_held_i[bank] | ((load_q && !load_finish) ? load_ways_q[w] : '0);
+      w = t2_start_q[5] ^ bank[0];
+      hold_t2[bank] = (t2_valid_q && t2_read_q[w]) ? t2_match_q[w] : '0;
+      held[bank] = hold_out[bank] | hold_t2[bank];
+      for (int e = 0; e < PQ_DEPTH; e++) begin
+        w = pq_q[e].start[5] ^ bank[0];
+        pq_live[e] = COUNT_W'(PTR_W'(PTR_W'(e) - pq_rd_q)) < pq_count_q;
+        hold_pq[e][bank] = (pq_live[e] && pq_q[e].read[w]) ? pq_q[e].ways[w] : '0;
+        held[bank] = held[bank] | hold_pq[e][bank];
+      end
+    end
+  end
+
+  // the oldest pending block that could hit and lacks a window's data reads it; holders older
+  // than it hold it back, and younger ones lose their read and read again later
+  logic late_want;
+  logic [PTR_W-1:0] late_slot;
+  logic [PTR_W-1:0] late_pos;
+  way_mask_t [1:0] late_ways;
+  logic [1:0][DATA_ROW_W-1:0] late_row;
+  logic [1:0] late_windows;
+  way_mask_t [1:0] hold_older;
+  logic late_blocked;
+  logic late_go;
+  way_mask_t [1:0] revoke;
+
+  always_comb begin
+    late_want = 1'b0;
+    late_slot = pq_rd_q;
+    late_pos  = '0;
+    for (int k = PQ_DEPTH - 1; k >= 0; k--) begin
+      logic [PTR_W-1:0] at;
+      at = pq_rd_q + PTR_W'(k);
+      if ((COUNT_W'(k) < pq_count_q) && (pq_q[at].hit != '0) && !pq_q[at].gone &&
+          !pq_q[at].fault &&
+          (((pq_q[at].ways[0] != '0) && !pq_q[at].read[0]) ||
+           ((pq_q[at].ways[1] != '0) && !pq_q[at].read[1]))) begin
+        late_want = 1'b1;
+        late_slot = at;
+        late_pos  = PTR_W'(k);
+      end
+    end
+    for (int w = 0; w < 2; w++) begin
+      late_windows[w] = late_want && (pq_q[late_slot].ways[w] != '0) && !pq_q[late_slot].read[w];
+    end
+    hold_older = hold_out;
+    for (int bank = 0; bank < 2; bank++) begin
+      logic w;
+      w = pq_q[late_slot].start[5] ^ bank[0];
+      late_ways[bank] = late_windows[w] ? pq_q[late_slot].ways[w] : '0;
+      late_row[bank]  = DATA_ROW_W'(pq_q[late_slot].set[w][SET_W-1:1]);
+      for (int k = 0; k < PQ_DEPTH; k++) begin
+        if (PTR_W'(k) < late_pos) hold_older[bank] = hold_older[bank] | hold_pq[pq_rd_q+PTR_W'(k)][bank];
+      end
+    end
+    late_blocked = 1'b0;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (late_ways[bank][way] && hold_older[bank][way] &&
+            (held_row_q[bank][way] != late_row[bank])) begin
+          late_blocked = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign late_go = late_want && !late_blocked;
 
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
       for (int way = 0; way < WAYS; way++) begin
-        for (int s = 0; s < LINE_UOPS; s++) slot_error[bank][way][s] = ^rdata_i[bank][way][s];
+        revoke[bank][way] = late_go && late_ways[bank][way] && held[bank][way] &&
+            (held_row_q[bank][way] != late_row[bank]);
       end
+    end
+    for (int w = 0; w < 2; w++) begin
+      t2_revoke[w] = t2_read_q[w] && ((t2_match_q[w] & revoke[t2_start_q[5] ^ w[0]]) != '0);
     end
   end
 
+  // the launch reads each window whose macros hold nothing of another row
+  logic [1:0] early_blocked;
+
   always_comb begin
-    data_error = 1'b0;
-    for (int k = 0; k < BLOCK_UOPS; k++) begin
-      uoc_pick_t pick;
+    for (int w = 0; w < 2; w++) begin
       logic bank;
-      pick = head.pick[entry_sel][k];
-      bank = head.start[5] ^ pick.parcel[4];
-      if ((BLOCK_UOP_W'(k) < head.count[entry_sel]) && (pick.way < SLOT_W'(WAYS)) &&
-          (pick.slot < SLOT_W'(LINE_UOPS)) && slot_error[bank][pick.way][pick.slot]) begin
-        data_error = 1'b1;
+      bank = lookup.read_start[5] ^ w[0];
+      early_blocked[w] = 1'b0;
+      for (int way = 0; way < WAYS; way++) begin
+        if (early_match[w][way] && held[bank][way] &&
+            (held_row_q[bank][way] != early_row[bank])) begin
+          early_blocked[w] = 1'b1;
+        end
+      end
+      early_go[w] = lookup.read && !late_go && (early_match[w] != '0) && !early_blocked[w];
+    end
+  end
+
+  // a macro held with the same row is shared rather than read again, so its output never changes
+  // after the parity check of a block that uses it
+  for (genvar bank = 0; bank < 2; bank++) begin : g_read
+    way_mask_t want;
+    way_mask_t same;
+
+    assign want = late_go ? late_ways[bank] :
+        (early_go[lookup.read_start[5] ^ bank[0]] ? early_want[bank] : '0);
+    assign rd_row_o[bank] = late_go ? late_row[bank] : early_row[bank];
+
+    always_comb begin
+      for (int way = 0; way < WAYS; way++) begin
+        same[way] = held[bank][way] && (held_row_q[bank][way] == rd_row_o[bank]);
+      end
+    end
+
+    assign rd_en_o[bank] = want & ~same;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (rd_en_o[bank][way]) held_row_q[bank][way] <= rd_row_o[bank];
       end
     end
   end
 
-  // decision to align
-  logic head_ready;
-  logic pop_hit;
-
-  // a hit is taken into an idle stream stage or one that empties this cycle
-  assign head_ready = head_valid && (!need_str || str_known) &&
-      (!head_cand || (head_loaded && (!out_busy_i || out_done_i)));
-
-  assign align.dec_valid = head_ready && !flush && !rst_i;
-  assign align.dec_ftq_idx = head.ftq_idx;
-  assign align.dec_hit = head_cand && !data_error;
-  assign align.dec_skip = !new_start && prev_hit_q && prev_skip_q;
-
-  assign pop = align.dec_valid && align.dec_pop;
-  assign pop_hit = pop && align.dec_hit;
-
-  assign ev_miss_o = pop && !align.dec_hit;
-
-  // a window whose data fails parity is invalidated, and its block is decoded
-  for (genvar w = 0; w < 2; w++) begin : g_data_clear
-    assign clr_valid_o[2+w] = pop && head_cand && data_error;
-    assign clr_set_o[2+w]   = head.set[w];
-    assign clr_ways_o[2+w]  = head.ways[w];
-  end
-
-  // hit to the stream stage
-  assign load_o = pop_hit;
-  assign load_idx_o = head.ftq_idx;
-  assign load_start_o = head.start;
-  assign load_taken_o = head.taken;
-  assign load_target_o = head.target;
-  assign load_count_o = head.count[entry_sel];
-  assign load_pick_o = head.pick[entry_sel];
-  assign load_set_o = head.set;
-  assign load_ways_o = head.ways;
-
-  // miss to the build buffer
-  assign brec_push_o = pop && !align.dec_hit;
-
-  always_comb begin
-    brec_o.ftq_idx = head.ftq_idx;
-    brec_o.start = head.start;
-    brec_o.end_off = head.end_off;
-    brec_o.translated = head.translated;
-    brec_o.asid = head.asid;
-    brec_o.level = head.level;
-    brec_o.global_page = head.global_page;
-    brec_o.line_cross = head.line_cross;
-    brec_o.line_way = head.line_way;
-    brec_o.buildable = !head.fault && !head_gone;
-  end
-
-  // next data read: the head, or the entry behind a head that leaves this cycle
-  logic out_free_next;
-  logic read_from_queue;
-  logic [DQ_PTR_W-1:0] read_slot;
-  logic read_bank;
-  logic [1:0][SET_W-1:0] read_set;
-  way_mask_t [1:0] read_ways;
-  logic read_want;
-  logic read_go;
-
-  // the stream stage keeps its block in registers, so only an unused head read holds the macros
-  assign out_free_next = 1'b1;
-
-  always_comb begin
-    read_from_queue = 1'b0;
-    read_slot = wr_ptr_q;
-    read_bank = t2_q.start[5];
-    read_set = t2_q.set;
-    read_ways = t2_use;
-    read_want = t2_valid_q && (t2_entry.hit != '0) && !t2_entry.gone;
-    if (bypass) begin
-      read_want = !pop && !early_q && (t2_entry.hit != '0) && !t2_entry.gone;
-    end else if (head_valid && !pop) begin
-      read_from_queue = 1'b1;
-      read_slot = rd_ptr_q;
-      read_bank = head.start[5];
-      read_set = head.set;
-      read_ways = head.ways;
-      read_want = !head_loaded && (head.hit != '0) && !head_gone;
-    end else if (head_valid && pop && (count_q > DQ_COUNT_W'(1))) begin
-      read_from_queue = 1'b1;
-      read_slot = rd_next;
-      read_bank = dq_q[rd_next].start[5];
-      read_set = dq_q[rd_next].set;
-      read_ways = dq_q[rd_next].ways;
-      read_want = (dq_q[rd_next].hit != '0) && !dq_q[rd_next].gone;
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush) begin
+      pq_rd_q <= '0;
+      pq_wr_q <= '0;
+      pq_count_q <= '0;
+    end else begin
+      if (pq_push) pq_wr_q <= pq_wr_q + PTR_W'(1);
+      if (pq_pop) pq_rd_q <= pq_rd_q + PTR_W'(1);
+      pq_count_q <= pq_count_q + COUNT_W'(pq_push) - COUNT_W'(pq_pop);
     end
   end
 
-  assign read_go = read_want && out_free_next && !flush && !rst_i;
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < PQ_DEPTH; e++) begin
+      if (pq_push && (pq_wr_q == PTR_W'(e))) begin
+        pq_q[e] <= t2_entry;
+      end else begin
+        if (lines_reported(pq_q[e].start, pq_q[e].line_cross, pq_q[e].line_way)) begin
+          pq_q[e].gone <= 1'b1;
+        end
+        for (int w = 0; w < 2; w++) begin
+          logic bank;
+          bank = pq_q[e].start[5] ^ w[0];
+          if (late_go && (late_slot == PTR_W'(e))) begin
+            if (late_windows[w]) pq_q[e].read[w] <= 1'b1;
+          end else if ((pq_q[e].ways[w] & revoke[bank]) != '0) begin
+            pq_q[e].read[w] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
 
-  // a lookup that finds nothing in flight reads its data in the tag cycle, so a hit after a
-  // redirect is written to the queue in the next cycle
-  logic early_go;
-  logic early_keep;
+  // registered decision
+  logic [HIT_SEQ_W-1:0] hit_seq_q;
+  logic [HIT_SEQ_W-1:0] align_seq_q;
+  logic [HIT_SEQ_W-1:0] load_seq_q;
+  logic [1:0] data_clr_q;
+  logic [1:0][SET_W-1:0] data_clr_set_q;
+  way_mask_t [1:0] data_clr_ways_q;
 
-  assign early_go = lookup.valid && (count_q == '0) && !t2_valid_q && !read_go && !flush &&
-      !rst_i && (early_match != '0);
-  assign early_keep = bypass && early_q && !pop && !flush;
+  decision_t made;
 
-  logic [1:0] bank_window;
+  always_comb begin
+    made.ftq_idx = cand.ftq_idx;
+    made.hit = decide_hit;
+    made.skip = !new_start && prev_hit_q && prev_skip_q;
+    made.pushed = decide_hit;
+    made.brec.ftq_idx = cand.ftq_idx;
+    made.brec.start = cand.start;
+    made.brec.end_off = cand.end_off;
+    made.brec.translated = cand.translated;
+    made.brec.asid = cand.asid;
+    made.brec.level = cand.level;
+    made.brec.global_page = cand.global_page;
+    made.brec.line_cross = cand.line_cross;
+    made.brec.line_way = cand.line_way;
+    made.brec.buildable = !cand.fault && !cand.gone;
+  end
 
-  // the first window sits in the bank of its lowest set bit
-  assign bank_window[0] = read_go ? read_bank : lookup.start[5];
-  assign bank_window[1] = !bank_window[0];
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      load_q <= 1'b0;
+      data_clr_q <= '0;
+    end else begin
+      load_q <= decide && decide_hit;
+      data_clr_q <= {2{decide && hit_try && data_error}};
+    end
+  end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_read
-    logic w;
-    assign w = bank_window[bank];
-    assign rd_en_o[bank] = read_go ? read_ways[w] : (early_go ? early_match[w] : '0);
-    assign rd_row_o[bank] = read_go ? DATA_ROW_W'(read_set[w][SET_W-1:1]) :
-        DATA_ROW_W'(lk_set_o[w][SET_W-1:1]);
+  always_ff @(posedge clk_i) begin
+    if (decide) begin
+      load_idx_q <= cand.ftq_idx;
+      load_start_q <= cand.start;
+      load_taken_q <= cand.taken;
+      load_target_q <= cand.target;
+      load_count_q <= cand.count[entry_sel];
+      load_pick_q <= cand.pick[entry_sel];
+      load_set_q <= cand.set;
+      load_ways_q <= cand.ways;
+      load_seq_q <= hit_seq_q;
+      data_clr_set_q <= cand.set;
+      data_clr_ways_q <= cand.ways;
+    end
+  end
+
+  // hits are numbered in order, so a predecode correction can keep those that align has taken
+  logic pop;
+
+  assign pop = align.dec_pop && (dq_count_q != '0);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      hit_seq_q   <= '0;
+      align_seq_q <= '0;
+    end else begin
+      if (pop && dq_q[dq_rd_q].hit) align_seq_q <= align_seq_q + HIT_SEQ_W'(1);
+      if (flush) hit_seq_q <= align_seq_q + HIT_SEQ_W'(pop && dq_q[dq_rd_q].hit);
+      else if (decide && decide_hit) hit_seq_q <= hit_seq_q + HIT_SEQ_W'(1);
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_i || flush) begin
-      loaded_q <= 1'b0;
-      loaded_slot_q <= '0;
-      early_q <= 1'b0;
-      early_en_q <= '0;
+      dq_rd_q <= '0;
+      dq_wr_q <= '0;
+      dq_count_q <= '0;
     end else begin
-      loaded_q <= read_go || early_keep;
-      if (read_go) loaded_slot_q <= read_slot;
-      else if (early_keep) loaded_slot_q <= wr_ptr_q;
-      early_q <= early_go;
-      early_en_q <= early_go ? rd_en_o : '0;
+      if (decide) dq_wr_q <= dq_wr_q + PTR_W'(1);
+      if (pop) dq_rd_q <= dq_rd_q + PTR_W'(1);
+      dq_count_q <= dq_count_q + COUNT_W'(decide) - COUNT_W'(pop);
     end
   end
 
-  // queue pointers
-  logic push;
-  logic pull;
-
-  assign push = t2_valid_q && !flush && !(bypass && pop);
-  assign pull = pop && !bypass;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_i || flush) begin
-      rd_ptr_q <= '0;
-      wr_ptr_q <= '0;
-      count_q  <= '0;
-    end else begin
-      if (push) wr_ptr_q <= wr_ptr_q + DQ_PTR_W'(1);
-      if (pull) rd_ptr_q <= rd_next;
-      count_q <= count_q + DQ_COUNT_W'(push) - DQ_COUNT_W'(pull);
-    end
-  end
-
-  // entries follow the I-cache reports while they wait
+  // decided misses follow the I-cache reports until their record goes to the build buffer
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < DQ_DEPTH; e++) begin
-      if (push && (wr_ptr_q == DQ_PTR_W'(e))) begin
-        dq_q[e] <= t2_entry;
-      end else if (lines_reported(dq_q[e].start, dq_q[e].line_cross, dq_q[e].line_way)) begin
-        dq_q[e].gone <= 1'b1;
+      if (decide && (dq_wr_q == PTR_W'(e))) begin
+        dq_q[e] <= made;
+      end else begin
+        if (lines_reported(dq_q[e].brec.start, dq_q[e].brec.line_cross, dq_q[e].brec.line_way)) begin
+          dq_q[e].brec.buildable <= 1'b0;
+        end
+        if (brec_push_o && (dq_rd_q == PTR_W'(e))) dq_q[e].pushed <= 1'b1;
       end
     end
   end
@@ -483,12 +680,12 @@ module nfe_uoc_decide
       prev_skip_q  <= 1'b0;
       str_valid_q  <= '0;
     end else begin
-      if (pop) begin
+      if (decide) begin
         prev_valid_q <= 1'b1;
-        prev_idx_q   <= head.ftq_idx;
-        prev_hit_q   <= align.dec_hit;
-        prev_taken_q <= head.taken;
-        prev_skip_q  <= align.dec_hit && head.skip_next[entry_sel];
+        prev_idx_q   <= cand.ftq_idx;
+        prev_hit_q   <= decide_hit;
+        prev_taken_q <= cand.taken;
+        prev_skip_q  <= decide_hit && cand.skip_next[entry_sel];
       end
       if (lookup.valid) str_valid_q[lookup.ftq_idx] <= 1'b0;
       if (align.str_valid) begin
@@ -498,33 +695,43 @@ module nfe_uoc_decide
     end
   end
 
-  // a predecode correction names the newest decoded block, so a hit waiting in the stream stage
-  // is kept when that block was taken after it
-  logic last_miss_valid_q;
-  ftq_idx_t last_miss_idx_q;
-  logic out_older_q;
+  // decision to align, from registers
+  assign align.dec_valid = (dq_count_q != '0);
+  assign align.dec_ftq_idx = dq_q[dq_rd_q].ftq_idx;
+  assign align.dec_hit = dq_q[dq_rd_q].hit;
+  assign align.dec_skip = dq_q[dq_rd_q].skip;
 
-  always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      last_miss_valid_q <= 1'b0;
-      last_miss_idx_q <= '0;
-      out_older_q <= 1'b0;
-    end else if (flush) begin
-      last_miss_valid_q <= 1'b0;
-    end else begin
-      if (pop && !align.dec_hit) begin
-        last_miss_valid_q <= 1'b1;
-        last_miss_idx_q <= head.ftq_idx;
-        out_older_q <= out_busy_i && !out_done_i;
-      end
-      if (pop_hit) out_older_q <= 1'b0;
-    end
+  // the record of a decoded block goes to the build buffer once every older block has left align,
+  // but not while align waits for a predecode correction, which keeps the build records
+  assign brec_push_o = (dq_count_q != '0) && !dq_q[dq_rd_q].pushed && !align.dec_fix;
+  assign brec_o = dq_q[dq_rd_q].brec;
+
+  // hit to the stream stage
+  assign load_o = load_q;
+  assign load_idx_o = load_idx_q;
+  assign load_start_o = load_start_q;
+  assign load_taken_o = load_taken_q;
+  assign load_target_o = load_target_q;
+  assign load_count_o = load_count_q;
+  assign load_pick_o = load_pick_q;
+  assign load_set_o = load_set_q;
+  assign load_ways_o = load_ways_q;
+  assign load_seq_o = load_seq_q;
+  assign align_seq_o = align_seq_q;
+
+  // parity clears, registered
+  for (genvar w = 0; w < 2; w++) begin : g_clear
+    assign clr_valid_o[w] = tag_clr_q[w];
+    assign clr_set_o[w] = tag_clr_set_q[w];
+    assign clr_ways_o[w] = tag_clr_ways_q[w];
+    assign clr_valid_o[2+w] = data_clr_q[w];
+    assign clr_set_o[2+w] = data_clr_set_q[w];
+    assign clr_ways_o[2+w] = data_clr_ways_q[w];
   end
 
-  assign out_keep_o = redirect.valid && !redirect.flush_all && last_miss_valid_q && out_older_q &&
-      (redirect.ftq_idx == last_miss_idx_q);
+  assign data_busy_o = rd_en_o | held;
 
-  // ways that in-flight lookups will read
+  // ways that blocks in flight will read
   function automatic way_mask_t ways_in(logic [1:0][SET_W-1:0] set, way_mask_t [1:0] ways,
                                         logic [SET_W-1:0] query);
     return ((set[0] == query) ? ways[0] : '0) | ((set[1] == query) ? ways[1] : '0);
@@ -532,37 +739,22 @@ module nfe_uoc_decide
 
   always_comb begin
     lock_ways_o = '0;
-    if (t2_valid_q) lock_ways_o = lock_ways_o | ways_in(t2_q.set, t2_match_q, lock_set_i);
-    for (int e = 0; e < DQ_DEPTH; e++) begin
-      if (DQ_COUNT_W'(DQ_PTR_W'(DQ_PTR_W'(e) - rd_ptr_q)) < count_q) begin
-        lock_ways_o = lock_ways_o | ways_in(dq_q[e].set, dq_q[e].ways, lock_set_i);
+    if (t2_valid_q) lock_ways_o = lock_ways_o | ways_in(t2_set_q, t2_match_q, lock_set_i);
+    for (int e = 0; e < PQ_DEPTH; e++) begin
+      if (COUNT_W'(PTR_W'(PTR_W'(e) - pq_rd_q)) < pq_count_q) begin
+        lock_ways_o = lock_ways_o | ways_in(pq_q[e].set, pq_q[e].ways, lock_set_i);
       end
     end
-    if (out_busy_i) lock_ways_o = lock_ways_o | ways_in(out_set_i, out_ways_i, lock_set_i);
-  end
-
-  // macros whose output register holds data still to be used
-  logic loaded_bank;
-  way_mask_t [1:0] loaded_ways;
-
-  assign loaded_bank = dq_q[loaded_slot_q].start[5];
-  assign loaded_ways = dq_q[loaded_slot_q].ways;
-
-  always_comb begin
-    data_busy_o = rd_en_o;
-    for (int bank = 0; bank < 2; bank++) begin
-      logic w;
-      w = loaded_bank ^ bank[0];
-      if (loaded_q) data_busy_o[bank] = data_busy_o[bank] | loaded_ways[w];
-      if (early_q) data_busy_o[bank] = data_busy_o[bank] | early_en_q[bank];
+    if (load_q) lock_ways_o = lock_ways_o | ways_in(load_set_q, load_ways_q, lock_set_i);
+    for (int e = 0; e < STREAM_DEPTH; e++) begin
+      if (out_valid_i[e]) lock_ways_o = lock_ways_o | ways_in(out_set_i[e], out_ways_i[e], lock_set_i);
     end
   end
 
   // the straddle report names a decoded block; its ftq index is all that is kept
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{lookup.line_set, lookup.pred, out_load_done_i, t2_q.ways, t2_q.hit, t2_q.skip_next, t2_q.count,
-                    t2_q.pick, read_from_queue, dq_q[0].level};
+  assign unused = ^{lookup.line_set, lookup.start, lookup.pred, pq_q[0].level};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

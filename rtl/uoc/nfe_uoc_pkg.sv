@@ -15,6 +15,9 @@ package nfe_uoc_pkg;
   localparam int unsigned BLOCK_UOPS = 16;
   localparam int unsigned BLOCK_UOP_W = 5;
   localparam int unsigned STREAM_W = 8;
+  localparam int unsigned STREAM_DEPTH = 4;
+  localparam int unsigned STREAM_DEPTH_W = 2;
+  localparam int unsigned HIT_SEQ_W = 4;
 
   // the data arrays sit in 64-row macros, the shallowest shape the RAM wrapper maps
   localparam int unsigned DATA_ROWS = 64;

@@ -9,9 +9,8 @@ module nfe_uoc_stream
     input logic clk_i,
     input logic rst_i,
     nfe_redirect_if.unit redirect,
-    input logic keep_i,
 
-    // block taken from the decision this cycle
+    // hit decided in the cycle before
     input logic load_i,
     input ftq_idx_t load_idx_i,
     input vaddr_t load_start_i,
@@ -21,75 +20,91 @@ module nfe_uoc_stream
     input uoc_pick_t [BLOCK_UOPS-1:0] load_pick_i,
     input logic [1:0][SET_W-1:0] load_set_i,
     input logic [1:0][WAYS-1:0] load_ways_i,
+    input logic [HIT_SEQ_W-1:0] load_seq_i,
 
-    // macro outputs, held while a block is in this stage
+    // number of the next hit that align takes
+    input logic [HIT_SEQ_W-1:0] align_seq_i,
+
+    // macro outputs, held while a block waits here
     input uoc_line_t [1:0][WAYS-1:0] rdata_i,
 
     nfe_uop_wr_if.producer stream,
 
-    output logic busy_o,
-    output logic done_o,
-    output logic load_done_o,
-    output logic [1:0][SET_W-1:0] set_o,
-    output logic [1:0][WAYS-1:0] ways_o
+    // waiting hits and the macros they hold
+    output logic [STREAM_DEPTH_W:0] count_o,
+    output logic [1:0][WAYS-1:0] held_o,
+    output logic [STREAM_DEPTH-1:0] valid_o,
+    output ftq_idx_t [STREAM_DEPTH-1:0] idx_o,
+    output logic [STREAM_DEPTH-1:0][1:0][SET_W-1:0] set_o,
+    output logic [STREAM_DEPTH-1:0][1:0][WAYS-1:0] ways_o
 );
 
-  logic busy_q;
+  typedef struct packed {
+    ftq_idx_t idx;
+    vaddr_t start;
+    logic taken;
+    vaddr_t target;
+    logic [BLOCK_UOP_W-1:0] count;
+    uoc_pick_t [BLOCK_UOPS-1:0] pick;
+    logic [1:0][SET_W-1:0] set;
+    logic [1:0][WAYS-1:0] ways;
+    logic [HIT_SEQ_W-1:0] seq;
+  } hit_t;
+
+  hit_t [STREAM_DEPTH-1:0] hit_q;
+  logic [STREAM_DEPTH_W-1:0] rd_q;
+  logic [STREAM_DEPTH_W-1:0] wr_q;
+  logic [STREAM_DEPTH_W:0] count_q;
   logic group_q;
-  ftq_idx_t idx_q;
-  vaddr_t start_q;
-  logic taken_q;
-  vaddr_t target_q;
-  logic [BLOCK_UOP_W-1:0] count_q;
-  uoc_pick_t [BLOCK_UOPS-1:0] pick_q;
-  logic [1:0][SET_W-1:0] set_q;
-  logic [1:0][WAYS-1:0] ways_q;
 
-  logic flush;
+  logic flush_all;
+  logic correction;
 
-  assign flush = redirect.valid && !keep_i;
+  assign flush_all  = redirect.valid && redirect.flush_all;
+  assign correction = redirect.valid && !redirect.flush_all;
 
-  // block presented this cycle
+  hit_t load;
+
+  always_comb begin
+    load.idx = load_idx_i;
+    load.start = load_start_i;
+    load.taken = load_taken_i;
+    load.target = load_target_i;
+    load.count = load_count_i;
+    load.pick = load_pick_i;
+    load.set = load_set_i;
+    load.ways = load_ways_i;
+    load.seq = load_seq_i;
+  end
+
+  // the oldest waiting hit, or the new one when none waits
+  logic waiting;
   logic cur_valid;
   logic cur_group;
-  ftq_idx_t cur_idx;
-  vaddr_t cur_start;
-  logic cur_taken;
-  vaddr_t cur_target;
-  logic [BLOCK_UOP_W-1:0] cur_count;
-  uoc_pick_t [BLOCK_UOPS-1:0] cur_pick;
+  hit_t cur;
 
-  // micro-ops of the block taken this cycle, from the macro outputs
-  uoc_uop_t [BLOCK_UOPS-1:0] load_data;
-  uoc_uop_t [BLOCK_UOPS-1:0] data_q;
+  assign waiting = (count_q != '0);
+  assign cur_valid = waiting || load_i;
+  assign cur_group = waiting && group_q;
+  assign cur = waiting ? hit_q[rd_q] : load;
+
+  // one multiplexer per micro-op position over the held macro outputs
   uoc_uop_t [BLOCK_UOPS-1:0] cur_data;
 
   always_comb begin
     for (int k = 0; k < BLOCK_UOPS; k++) begin
       logic bank;
-      bank = load_start_i[5] ^ load_pick_i[k].parcel[4];
-      load_data[k] = '0;
+      bank = cur.start[5] ^ cur.pick[k].parcel[4];
+      cur_data[k] = '0;
       for (int way = 0; way < WAYS; way++) begin
         for (int s = 0; s < LINE_UOPS; s++) begin
-          if ((load_pick_i[k].way == SLOT_W'(way)) && (load_pick_i[k].slot == SLOT_W'(s))) begin
-            load_data[k] = rdata_i[bank][way][s];
+          if ((cur.pick[k].way == SLOT_W'(way)) && (cur.pick[k].slot == SLOT_W'(s))) begin
+            cur_data[k] = rdata_i[bank][way][s];
           end
         end
       end
     end
   end
-
-  // a block taken while the stage is busy waits in the registers; one taken into an idle
-  // stage goes to the queue in the same cycle
-  assign cur_valid = busy_q || load_i;
-  assign cur_group = busy_q ? group_q : 1'b0;
-  assign cur_idx = busy_q ? idx_q : load_idx_i;
-  assign cur_start = busy_q ? start_q : load_start_i;
-  assign cur_taken = busy_q ? taken_q : load_taken_i;
-  assign cur_target = busy_q ? target_q : load_target_i;
-  assign cur_count = busy_q ? count_q : load_count_i;
-  assign cur_pick = busy_q ? pick_q : load_pick_i;
-  assign cur_data = busy_q ? data_q : load_data;
 
   // rebuild the micro-ops of one group
   logic [STREAM_W-1:0] lane_v;
@@ -97,7 +112,7 @@ module nfe_uoc_stream
   uop_t [STREAM_W-1:0] lane_uop;
   logic group_end;
 
-  assign group_end = ({1'b0, cur_count} <= {2'b0, cur_group, 3'd0} + 6'(STREAM_W));
+  assign group_end = ({1'b0, cur.count} <= {2'b0, cur_group, 3'd0} + 6'(STREAM_W));
 
   always_comb begin
     for (int lane = 0; lane < STREAM_W; lane++) begin
@@ -108,14 +123,14 @@ module nfe_uoc_stream
       logic [PAGE_OFF_W-1:0] page_off;
 
       position = {1'b0, cur_group, 3'd0} + BLOCK_UOP_W'(lane);
-      parcel = cur_pick[position[3:0]].parcel[3:0];
+      parcel = cur.pick[position[3:0]].parcel[3:0];
       stored = cur_data[position[3:0]];
-      offset = parcel - cur_start[4:1];
-      page_off = cur_start[PAGE_OFF_W-1:0] + PAGE_OFF_W'({offset, 1'b0});
+      offset = parcel - cur.start[4:1];
+      page_off = cur.start[PAGE_OFF_W-1:0] + PAGE_OFF_W'({offset, 1'b0});
 
-      lane_v[lane] = (position < cur_count) && !position[4];
+      lane_v[lane] = (position < cur.count) && !position[4];
       lane_uop[lane] = '0;
-      lane_uop[lane].pc = {cur_start[VA_W-1:PAGE_OFF_W], page_off};
+      lane_uop[lane].pc = {cur.start[VA_W-1:PAGE_OFF_W], page_off};
       lane_uop[lane].instr = stored.instr;
       lane_uop[lane].einstr = stored.einstr;
       lane_uop[lane].instr2 = stored.instr2;
@@ -136,69 +151,101 @@ module nfe_uoc_stream
       lane_uop[lane].rs3_v = stored.rs3_v;
       lane_uop[lane].imm = stored.imm;
       parity_unused[lane] = stored.parity;
-      lane_uop[lane].ftq_idx = cur_idx;
+      lane_uop[lane].ftq_idx = cur.idx;
       lane_uop[lane].offset = offset;
-      if (position + BLOCK_UOP_W'(1) == cur_count) begin
+      if (position + BLOCK_UOP_W'(1) == cur.count) begin
         lane_uop[lane].last = 1'b1;
-        lane_uop[lane].pred_taken = cur_taken;
-        lane_uop[lane].pred_target = cur_target;
+        lane_uop[lane].pred_taken = cur.taken;
+        lane_uop[lane].pred_target = cur.target;
       end
     end
   end
 
-  assign stream.valid = cur_valid && !redirect.valid && !rst_i;
+  // the queue drops writes in a flushing redirect, so the write needs no gate of its own
+  assign stream.valid = cur_valid;
   assign stream.uop_v = lane_v;
   assign stream.uop = lane_uop;
-  assign stream.ftq_idx = cur_idx;
+  assign stream.ftq_idx = cur.idx;
   assign stream.block_end = group_end;
 
   logic accept;
+  logic head_done;
 
-  assign accept = stream.valid && stream.ready;
-  // from the registers alone, because a new block is taken on this signal
-  assign done_o = busy_q && !redirect.valid && !rst_i && stream.ready &&
-      ({1'b0, count_q} <= {2'b0, group_q, 3'd0} + 6'(STREAM_W));
-  assign load_done_o = load_i && !busy_q && accept && group_end;
+  assign accept = cur_valid && stream.ready;
+  assign head_done = accept && group_end;
 
-  always_ff @(posedge clk_i) begin
-    if (rst_i || flush) begin
-      busy_q  <= 1'b0;
-      group_q <= 1'b0;
-    end else if (busy_q && accept && group_end) begin
-      busy_q  <= load_i;
-      group_q <= 1'b0;
-    end else if (cur_valid) begin
-      if (accept) begin
-        busy_q  <= !group_end;
-        group_q <= !group_end;
+  // a predecode correction keeps the waiting hits that align has already taken, which are older
+  // than the corrected block
+  logic [STREAM_DEPTH_W:0] kept;
+
+  always_comb begin
+    logic run;
+    run  = 1'b1;
+    kept = '0;
+    for (int k = 0; k < STREAM_DEPTH; k++) begin
+      logic [STREAM_DEPTH_W-1:0] at;
+      logic [HIT_SEQ_W-1:0] ahead;
+      at = rd_q + STREAM_DEPTH_W'(k);
+      ahead = align_seq_i - hit_q[at].seq;
+      if ((k < int'(count_q)) && (ahead != '0) && !ahead[HIT_SEQ_W-1] && run) begin
+        kept = kept + 1'b1;
       end else begin
-        busy_q <= 1'b1;
+        run = 1'b0;
       end
     end
   end
 
+  logic enqueue;
+
+  assign enqueue = load_i && !redirect.valid && !(!waiting && head_done);
+
   always_ff @(posedge clk_i) begin
-    if (load_i) begin
-      data_q <= load_data;
-      idx_q <= load_idx_i;
-      start_q <= load_start_i;
-      taken_q <= load_taken_i;
-      target_q <= load_target_i;
-      count_q <= load_count_i;
-      pick_q <= load_pick_i;
-      set_q <= load_set_i;
-      ways_q <= load_ways_i;
+    if (rst_i || flush_all) begin
+      rd_q <= '0;
+      wr_q <= '0;
+      count_q <= '0;
+      group_q <= 1'b0;
+    end else if (correction) begin
+      rd_q <= rd_q + STREAM_DEPTH_W'(waiting && head_done);
+      wr_q <= rd_q + STREAM_DEPTH_W'(kept);
+      count_q <= kept - (STREAM_DEPTH_W + 1)'(waiting && head_done);
+      if (head_done) group_q <= 1'b0;
+      else if (accept && waiting) group_q <= 1'b1;
+    end else begin
+      if (enqueue) wr_q <= wr_q + STREAM_DEPTH_W'(1);
+      if (waiting && head_done) rd_q <= rd_q + STREAM_DEPTH_W'(1);
+      count_q <= count_q + (STREAM_DEPTH_W + 1)'(enqueue) -
+          (STREAM_DEPTH_W + 1)'(waiting && head_done);
+      if (head_done) group_q <= 1'b0;
+      else if (accept) group_q <= 1'b1;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (enqueue) hit_q[wr_q] <= load;
+  end
+
+  // held macros by bank, from the registers
+  always_comb begin
+    held_o = '0;
+    for (int e = 0; e < STREAM_DEPTH; e++) begin
+      valid_o[e] = (STREAM_DEPTH_W'(STREAM_DEPTH_W'(e) - rd_q) < count_q[STREAM_DEPTH_W-1:0]) ||
+          (count_q[STREAM_DEPTH_W] != 1'b0);
+      idx_o[e] = hit_q[e].idx;
+      set_o[e] = hit_q[e].set;
+      ways_o[e] = hit_q[e].ways;
+      for (int bank = 0; bank < 2; bank++) begin
+        if (valid_o[e]) held_o[bank] = held_o[bank] | hit_q[e].ways[hit_q[e].start[5] ^ bank[0]];
+      end
+    end
+  end
+
+  assign count_o = count_q;
 
   // data parity is checked before the decision
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^parity_unused;
+  assign unused = ^{parity_unused, cur.set, cur.ways, cur.seq};
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign busy_o = busy_q;
-  assign set_o  = set_q;
-  assign ways_o = ways_q;
 
 endmodule

@@ -456,6 +456,9 @@ module tb_uoc
 
   task automatic model_flush();
     last_popped_valid = 0;
+    launched_valid = 0;
+    fix_set = 0;
+    fixing = 0;
     issued.delete();
     order.delete();
     order_hit.delete();
@@ -542,16 +545,21 @@ module tb_uoc
   logic lk_cross;
   logic [1:0][IC_SET_W-1:0] lk_set;
   logic [1:0][IC_WAY_W-1:0] lk_way;
-  logic [ASID_W-1:0] lk_asid;
   logic lk_global;
 
+  logic lk_read;
+  vaddr_t lk_read_start;
+  logic [ASID_W-1:0] lk_read_asid;
+
+  assign lookup_if.read = lk_read;
+  assign lookup_if.read_start = lk_read_start;
   assign lookup_if.valid = lk_valid;
   assign lookup_if.ftq_idx = lk_idx;
   assign lookup_if.start = lk_start;
   assign lookup_if.pred = lk_pred;
   assign lookup_if.fault = lk_fault;
   assign lookup_if.translated = 1'b1;
-  assign lookup_if.asid = lk_asid;
+  assign lookup_if.asid = lk_read_asid;
   assign lookup_if.level = 2'd0;
   assign lookup_if.global_page = lk_global;
   assign lookup_if.line_cross = lk_cross;
@@ -590,6 +598,8 @@ module tb_uoc
   assign inval_if.way = IC_WAY_W'(rep_way);
 
   logic pop;
+  logic fixing;
+  bit fix_set;
   logic s_valid;
   logic s_straddle;
   ftq_idx_t s_idx;
@@ -601,6 +611,7 @@ module tb_uoc
   logic b_end;
 
   assign align_if.dec_pop = pop;
+  assign align_if.dec_fix = fixing;
   assign align_if.str_valid = s_valid;
   assign align_if.str_ftq_idx = s_idx;
   assign align_if.str_straddle = s_straddle;
@@ -611,6 +622,18 @@ module tb_uoc
   assign build_if.uop = b_uop;
   assign build_if.ftq_idx = b_idx;
   assign build_if.block_end = b_end;
+
+  // the tag compare and data read take the launch; the rest of the lookup follows a cycle later
+  block_t launched;
+  bit launched_valid;
+
+  task automatic launch_lookup(block_t b);
+    lk_read = 1;
+    lk_read_start = VA_W'(b.start);
+    lk_read_asid = ASID_W'(asid_now);
+    launched = b;
+    launched_valid = 1;
+  endtask
 
   // lookup of one block
   task automatic drive_lookup(block_t b);
@@ -637,7 +660,6 @@ module tb_uoc
     lk_way[0] = IC_WAY_W'(line_way[line0]);
     lk_set[1] = lk_cross ? IC_SET_W'(line0 + 1) : IC_SET_W'(line0);
     lk_way[1] = lk_cross ? IC_WAY_W'(line_way[line0+1]) : IC_WAY_W'(line_way[line0]);
-    lk_asid = ASID_W'(asid_now);
     lk_global = map_global[vpage_index(b.start)];
   endtask
 
@@ -660,6 +682,9 @@ module tb_uoc
   task automatic step();
     block_t head;
     lk_valid = 0;
+    lk_read = 0;
+    if (fix_set) fixing = 1;
+    fix_set = 0;
     r_valid = 0;
     r_flush_all = 0;
     r_cause = CAUSE_MISPREDICT;
@@ -822,6 +847,7 @@ module tb_uoc
         void'(order.pop_back());
         void'(order_hit.pop_back());
       end
+      launched_valid = 0;
       idx_next = (correction_idx + 1) % RING;
       pc_next = correction_pc;
       pc_is_target = 1;
@@ -852,7 +878,21 @@ module tb_uoc
     // parity flip in a stored tag or line
     if (!rst && chance(p_flip)) flip_one();
 
-    // lookup
+    // tag stage of the block launched in the cycle before, dropped by a redirect
+    if (launched_valid) begin
+      if (!rst && !r_valid) begin
+        drive_lookup(launched);
+        issued.push_back(launched);
+        if (report_with_lookup && !rep_valid) begin
+          evict(translate(launched.start) >> 6);
+          report_with_lookup = 0;
+        end
+      end
+      launched_valid = 0;
+    end
+    if (r_valid) fixing = 0;
+
+    // launch
     if (!rst && !r_valid && !issue_stop && issued.size() < 3 && chance(p_lookup)) begin
       if (!pending_valid && directed) begin
         if (script.size() > 0) begin
@@ -868,14 +908,9 @@ module tb_uoc
       end else if (pending_valid && lines_ready(pending)) begin
         if (lookup_with_write) lookup_at_write = 1;
         lookup_with_write = 0;
-        drive_lookup(pending);
-        issued.push_back(pending);
+        launch_lookup(pending);
         pending_valid = 0;
         if (pending.fault || pending.correct || pending.redirect_after) issue_stop = 1;
-        if (report_with_lookup && !rep_valid) begin
-          evict(translate(pending.start) >> 6);
-          report_with_lookup = 0;
-        end
       end
     end
 
@@ -927,6 +962,7 @@ module tb_uoc
           s_idx = ftq_idx_t'(head.idx);
           s_straddle = head.straddle;
           if (head.correct) begin
+            fix_set = 1;
             correction_wait = 2;
             correction_idx  = head.idx;
             correction_pc   = head.start + 2 * (head.end_off + 1);
@@ -981,6 +1017,7 @@ module tb_uoc
       known = 0;
       foreach (order[i])
       if (order_hit[i] && ftq_idx_t'(order[i].idx) == stream_if.ftq_idx) known = 1;
+      foreach (issued[i]) if (ftq_idx_t'(issued[i].idx) == stream_if.ftq_idx) known = 1;
       if (!known && !r_valid)
         fail($sformatf("stream write of block %0d without a hit", stream_if.ftq_idx));
     end
@@ -1598,6 +1635,7 @@ module tb_uoc
     dec_stall = 0;
     rst = 1;
     lk_valid = 0;
+    lk_read = 0;
     r_valid = 0;
     rep_valid = 0;
     pop = 0;
