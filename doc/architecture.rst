@@ -522,44 +522,76 @@ Pipeline
 ============ ========================================================================
 cycle        work
 ============ ========================================================================
-lookup       tag compare of both windows of the block (``lookup.valid``) and metadata
-             row read, ways that a report or a line write touch in the same cycle are
-             ignored; when no block is in the coverage stage or the decision queue,
-             data read of the matching ways
-coverage     tag and row parity, chain masks, coverage test and cut for the two possible
-             first instructions (the block start, and one parcel later after a
-             straddling instruction), per micro-op the way and slot; data read of
-             the matching ways when the block is next in line and was not read in
-             the lookup cycle
-decision     data parity of the micro-ops the block uses, decision to ``nfe_align``,
-             and on a hit the first group of up to eight micro-ops to the queue
+lookup       I-cache launch (``lookup.read``): tag compare of both windows from the
+             block start, translation mode and ASID, and metadata row read. Ways that
+             a report or a line write touch in the same cycle are ignored. Each
+             window whose matching macros hold no other row is read
+coverage     I-cache tag stage (``lookup.valid``): tag and row parity, chain masks,
+             coverage test and micro-op positions for the two possible first
+             instructions (the block start, and one parcel later after a straddling
+             instruction), and the parity of every stored micro-op of the lines
+             used, from the macro outputs. The decision is registered at the end of
+             the cycle
+stream       the micro-ops of a hit are selected from the held macro outputs, one
+             multiplexer per position, and up to eight are written to the queue
 ============ ========================================================================
 
-A block whose data was read in the lookup cycle is decided from the coverage
-stage itself, in the coverage cycle. Any other block enters the decision queue
-and is decided one cycle later at the earliest. The lookup comes with the block leaving the
-I-cache tag stage, one cycle after s1, so a redirect reaches the queue head in
-5 cycles on a hit: registered redirect (0), s0 (1), s1 and I-cache read (2),
-lookup and data read (3), coverage, decision and queue write (4), head (5).
-A redirect whose first block misses the ITLB takes longer by the wait for its
-walk, which this count leaves out.
-The data read in the lookup cycle is enabled by the tag compare alone, without
-the kill and write terms, because the build buffer chooses its victim from the
-macros that are read. A block of more than eight micro-ops takes a second
-cycle. The stream stage holds one block in registers, so the
-data read of the next block runs while it waits for the queue. A hit decision
-waits until that stage is empty or empties in the same cycle, so consecutive
-hits leave at one block per cycle, and a hit waits behind older decoded blocks
-without stopping the decisions of the misses before it.
+A redirect therefore reaches the queue head in 5 cycles on a hit: registered
+redirect (0), s0 (1), s1 with the I-cache read and the lookup (2), tag stage
+and coverage (3), stream and queue write (4), head (5). A redirect whose first
+block misses the ITLB takes longer by the wait for its walk, which this count
+leaves out.
 
-Decisions are made in fetch order from the state of the previous block. After
+Every I-cache launch is looked up, and the lookup counts only when the block
+leaves the tag stage in the next cycle. A block that the I-cache reads again is
+launched again and therefore looked up again against the tags of that cycle,
+and the coverage stage drops a launch whose block did not leave the tag stage.
+The final prediction, the fault, the page level and the ways of the block's
+I-cache lines arrive with the tag stage. The final end decides whether the
+second window takes part, and a fault or a report of one of the block's lines
+turns a hit into a miss.
+
+Decisions are made in fetch order from the state of the previous decided block,
+at most one per cycle, into a decision queue of four blocks, whose head
+``nfe_align`` reads from registers. A block is decided in its coverage cycle
+when no older block is undecided. Otherwise it waits with its coverage result
+in a queue of four pending blocks. A block that can hit is decided only when
+every window it uses has been read and the stream stage has room for it. After
 a redirect or a taken block the first instruction is at the block start. After
 a streamed block it follows that block's last micro-op, which the chain's
 continuation mask gives, and ``dec_skip`` passes it to ``nfe_align``. After a
 decoded fall-through block the block misses unless the straddle report of that
 block says that its last instruction continues, in which case it is looked up
-one parcel in. A block with a fault or whose lines a report names between its
-lookup and its decision misses.
+one parcel in. Only a block that hits one parcel in waits for that report, and
+``nfe_align`` gives it with the first group of the decoded block. A block with
+a fault or whose lines a report names between its lookup and its decision
+misses.
+
+The stream stage keeps no copy of a block. A data macro holds its output until
+its next read, so a macro whose output a block still needs is not read for
+another row. Such a block is in the coverage stage, pending with its data read,
+or decided and not yet streamed. A block whose window lies in a macro held with
+the same row shares that output without a read, so the output never changes
+after the parity check of a block that uses it. A window that cannot be read in
+the launch cycle is read later by the oldest pending block that can hit, one
+read per cycle. Holders older than that block make it wait, and younger ones
+lose their read and read again later, so no younger block keeps an older one
+waiting. The hit loaded in the cycle before frees its macros for a read in the
+cycle in which the queue takes it whole. The build buffer reads and writes only
+macros that no block holds.
+
+The stream stage keeps up to four decided hits in order, each with its
+micro-op positions, and writes the oldest to the queue, taking a second cycle
+for a block of more than eight micro-ops. A hit may reach the queue before
+``nfe_align`` takes the block, since the queue admits blocks in FTQ order. Hits
+are numbered as they are decided, and a predecode correction keeps the hits
+that ``nfe_align`` has taken. Consecutive hits leave at one block per cycle
+while each reads other macros or the same rows as the hits before it, which
+holds for blocks that fill whole windows or share them, because consecutive
+windows sit in different banks. A hit waits behind older decoded blocks
+without stopping the decisions of the misses before it, but it holds its
+macros meanwhile, so a later hit that needs another row of one of them waits
+for it.
 
 Build
 ~~~~~
@@ -621,9 +653,13 @@ Errors and fences
 ~~~~~~~~~~~~~~~~~
 
 A tag parity error invalidates every line of that window in the set and the
-block misses. A data parity error found at the decision invalidates the
-block's windows and the decision is a miss, so the block is decoded. Because
-data parity is checked before the decision, no error is found after a hit.
+block misses. The data parity of every stored micro-op of the lines that a
+block uses is checked from the macro outputs in the cycle of its decision,
+beside the coverage test and apart from the micro-op positions. An error makes
+the decision a miss, so the block is decoded, and invalidates the block's
+windows. Both invalidations take effect in the cycle after the decision.
+Because data parity is checked before the decision and no macro output changes
+while a block holds it, no error is found after a hit.
 FENCE.I clears every valid bit. SFENCE.VMA clears translated lines whose page
 at their own level matches the address and whose ASID matches, keeping global
 lines for a fence with an ASID, and clears every line when both operands are
@@ -632,50 +668,63 @@ correction also drops the build records and the build buffer. A predecode
 correction names the newest block that ``nfe_align`` took, because
 ``nfe_align`` takes no further block until the correction arrives, so the
 build side holds only that block and older ones, and the decoder delivers all
-of them. For the same reason a predecode correction keeps a hit in the stream
-stage that was decided before the corrected block.
+of them. For the same reason a predecode correction keeps the hits in the
+stream stage that ``nfe_align`` took before the corrected block.
 
 Fetch-side handshake
 ~~~~~~~~~~~~~~~~~~~~
 
 The micro-op cache talks to the fetch path through three interfaces.
 
-================================ =========================== ==============================================
-interface                        direction                   contents
-================================ =========================== ==============================================
-``nfe_uoc_lookup_if``            ``nfe_icache`` to ``nfe_uoc`` every block in the cycle it leaves the I-cache
-                                                             tag stage (``valid``), with its FTQ index,
-                                                             start, final prediction, fault, translation
-                                                             (translated, ASID, page level, global) and
-                                                             the set and way of the one or two lines that
-                                                             hold it
-``nfe_uoc_align_if`` (``dec_*``) ``nfe_uoc`` to ``nfe_align`` the path of each looked-up block, in fetch
-                                                             order: ``dec_hit`` (streamed by the micro-op
-                                                             cache) and ``dec_skip`` (first parcel is the
-                                                             tail of an instruction streamed with the
-                                                             previous block); ``dec_pop`` takes it
-``nfe_uoc_align_if`` (``str_*``) ``nfe_align`` to ``nfe_uoc`` for each decoded block, whether its last
-                                                             instruction continues in the next block
-``nfe_uop_wr_if`` (monitor)      decoder output              decoded micro-ops as the skid buffer accepts
-                                                             them, which the build buffer collects
-``nfe_uop_wr_if`` (producer)     ``nfe_uoc`` to ``nfe_uopq`` streamed micro-ops, up to eight per cycle
-================================ =========================== ==============================================
+==================================== =============================== ================================================
+interface                            direction                       contents
+==================================== =============================== ================================================
+``nfe_uoc_lookup_if`` (``read``)     ``nfe_icache`` to ``nfe_uoc``   every block in the cycle it is launched into
+                                                                     the I-cache, with its start (``read_start``),
+                                                                     translation mode and ASID
+``nfe_uoc_lookup_if`` (``valid``)    ``nfe_icache`` to ``nfe_uoc``   the block launched in the cycle before, when
+                                                                     it leaves the tag stage, with its FTQ index,
+                                                                     final prediction, fault, page level and global
+                                                                     bit, and the set and way of the one or two
+                                                                     lines that hold it
+``nfe_uoc_align_if`` (``dec_*``)     ``nfe_uoc`` to ``nfe_align``    the registered head of the decision queue, in
+                                                                     fetch order: ``dec_hit`` (streamed by the
+                                                                     micro-op cache) and ``dec_skip`` (first parcel
+                                                                     is the tail of an instruction streamed with the
+                                                                     previous block); ``dec_pop`` takes it
+``nfe_uoc_align_if`` (``dec_fix``)   ``nfe_align`` to ``nfe_uoc``    from a register, the last block that
+                                                                     ``nfe_align`` took raised a predecode
+                                                                     correction, which has not arrived yet
+``nfe_uoc_align_if`` (``str_*``)     ``nfe_align`` to ``nfe_uoc``    for each decoded block, with its first group,
+                                                                     whether its last instruction continues in the
+                                                                     next block
+``nfe_uop_wr_if`` (monitor)          decoder output                  decoded micro-ops as the skid buffer accepts
+                                                                     them, which the build buffer collects
+``nfe_uop_wr_if`` (producer)         ``nfe_uoc`` to ``nfe_uopq``     streamed micro-ops, up to eight per cycle
+==================================== =============================== ================================================
 
-Every block reaches ``nfe_align`` from the I-cache, hit or miss. ``nfe_align``
-takes a block only together with the head decision of the same FTQ index and
-pops both in one cycle. For a hit it delivers none of the block's micro-ops.
-It uses the block's first parcel (or its fault) only to complete a 32-bit
-instruction that began in the previous, decoded block, which then ends that
-block. For a miss with ``dec_skip`` it treats the first parcel as the tail of
-an instruction it never saw. The decision for a block may depend on the
+Every block reaches ``nfe_align`` from the I-cache, hit or miss. Its decision
+is registered before ``nfe_align`` reads it, and ``nfe_align`` takes a block
+only together with the head decision of the same FTQ index and pops both in
+one cycle. Neither the coverage test, the data parity check nor the stream
+stage waits for that pop. For a hit ``nfe_align`` delivers none of the block's
+micro-ops. It uses the block's first parcel (or its fault) only to complete a
+32-bit instruction that began in the previous, decoded block, which then ends
+that block. For a miss with ``dec_skip`` it treats the first parcel as the tail
+of an instruction it never saw. The decision for a block may depend on the
 straddle report of the previous decoded block, which ``nfe_align`` gives no
 later than the cycle in which it pops that block, so the handshake cannot
-deadlock. A block with a fault never hits. Every redirect empties the decision
-queue, because it holds blocks younger than the named instruction, and every
-redirect other than a predecode correction empties the build buffer and the
-stream output. A predecode correction keeps the build of the corrected block
-and of older ones, and a hit in the stream stage that was decided before the
-corrected block.
+deadlock. A block with a fault never hits.
+
+The record of a decoded block goes to the build buffer once the block is at
+the head of the decision queue, that is once every older block has left
+``nfe_align``, and not while ``dec_fix`` is high, so that no record of a block
+younger than a corrected one stays in the build buffer. Every redirect empties
+the decision queue and the pending blocks, because they hold blocks younger
+than the named instruction, and every redirect other than a predecode
+correction empties the build buffer and the stream stage. A predecode
+correction keeps the build of the corrected block and of older ones, and the
+hits in the stream stage that ``nfe_align`` took before the corrected block.
 
 Commit and training
 -------------------
@@ -788,11 +837,14 @@ eight). At the default depth it takes 8 macros of 64 x 64 (7 with four tables,
 path                                                  cycles after the registered redirect (cycle 0)
 ===================================================== ===============================================
 s0 and FTQ write, fetch takes the block by bypass     1
-ITLB match, tag rows and data read                    2
-tag compare, PMP, parity and way select,              3
-micro-op cache tag compare
-micro-op cache decision at the head of ``nfe_align``  4
-align                                                 5
-decode                                                6 and 7
-queue head                                            8
+ITLB match, tag rows and data read, micro-op cache    2
+tag compare and data read
+tag compare, PMP, parity and way select, micro-op     3
+cache coverage test and data parity, decision
+registered
+micro-op cache stream stage and queue write on a      4
+hit, align on a miss
+queue head on a hit                                   5
+decode                                                5 and 6
+queue head on a miss                                  7
 ===================================================== ===============================================

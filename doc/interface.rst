@@ -880,6 +880,10 @@ signal                         meaning in the cycle it is high
 ``u_uoc_wr_if.valid``          with ``u_uoc_wr_if.ready``, streamed micro-ops enter the queue
 ============================== =================================================================
 
+The micro-ops of a hit can enter the queue before the cycle in which
+``dec_pop`` takes its block, because the micro-op cache decides a block before
+``nfe_align`` reads the decision.
+
 ``s0_snap`` is the snapshot of the written block, so the first block written
 after a redirect shows the repaired return stack and history. ``s0_ghist`` is
 G as the block's lookup sees it, and bit (P - i) mod 512 of it, with P from
@@ -953,10 +957,13 @@ redirect in the cycle a fill returns            the fill is installed, the flush
 two fetches of one line                         one read, both wait for it
 prefetch and demand fetch of one line           one read, the demand fetch waits for the prefetch fill
 commit and redirect in one cycle                commits are handled first, then the redirect
-I-cache line report and a UOC lookup whose      the block misses in the micro-op cache and is decoded, and it is
-block reads that line                           not built
+I-cache line report and the cycle in which a    the block misses in the micro-op cache and is decoded, and it is
+block leaves the tag stage, naming a line that  not built
+the block reads
 I-cache line report and a UOC window matched    the window is invalidated and the block misses
-by a lookup in the same cycle
+by a tag compare in the same cycle
+I-cache read again from the tag stage and its   the lookup is dropped, and the block is looked up again when it
+UOC lookup                                      is launched again
 I-cache line report and a UOC line write that   the line is left invalid and the rest of that build is dropped
 names the reported line
 I-cache line report between a UOC lookup and    the decision is a miss
@@ -965,13 +972,15 @@ I-cache line report after a hit decision        the hit is delivered, from data 
 UOC line write and a lookup of the same set     the lookup ignores the written way, and the metadata rows it
                                                 reads hold the contents from before the write
 UOC line write and a data read of its macro     the read is done, the write waits
+UOC data read and a macro whose output a block  the read waits, and the block reads that window later; a block
+in flight holds with another row                that needs the held row shares the output
 UOC read of a chain's last line for an append   the lookup read is done, and the append takes a new way
 and a data read of its macro
 I-cache report, FENCE.I or SFENCE.VMA and the   the rewrite is dropped, and a line that the report or fence
 read or rewrite of a chain's last line          names is left invalid
 FENCE.I or SFENCE.VMA and a UOC build           the build is dropped and writes nothing
-predecode correction and a hit decided before   the hit is delivered
-the corrected block
+predecode correction and a hit that             the hit is delivered, and hits decided after the corrected
+``nfe_align`` took before the corrected block   block are dropped
 =============================================== ================================================================
 
 Micro-op cache

@@ -272,6 +272,9 @@ id  status     reason
 42  killed     line gone when the tag compare moved into the I-cache launch cycle,
                which computes the second window's reach in the coverage stage from
                the registered start and the final end
+34  killed     line gone when the coverage test came to judge every possible end and
+               let the final end select, which made the second window's ``take``
+               term independent of the end in ``nfe_uoc_cover``
 === ========== =====================================================================
 
 Row 39 was rewritten before it was removed: when its line changed, its old and
@@ -280,12 +283,12 @@ survivor for one release. Row 57 now holds that text and its original fault
 (``==`` to ``!=`` in the wrap of the round-robin pointer). No other row has had
 its old text, new text or operator changed since its draw.
 
-Rows 7, 16, 36, 41 and 42 were killed before their lines went, and row 38 was
-never run. Their logic is still in the design (``starts[0] = !tail_first;`` and
-the ``load_group`` assignment of ``nfe_align.sv``, the chain-start OR of
-``nfe_uoc_build.sv``, the select of the current hit ``cur`` in
-``nfe_uoc_stream.sv``, and the bank of each window and ``reach_second`` in
-``nfe_uoc_decide.sv``), and no row covers those lines now. The operator
+Rows 7, 16, 34, 36, 41 and 42 were killed before their lines went, and row 38
+was never run. Their logic is still in the design (``starts[0] = !tail_first;``
+and the ``load_group`` assignment of ``nfe_align.sv``, the chain-start OR of
+``nfe_uoc_build.sv``, the second window's ``take`` in ``nfe_uoc_cover.sv``, the
+select of the current hit ``cur`` in ``nfe_uoc_stream.sv``, and the bank of
+each window and ``reach_second`` in ``nfe_uoc_decide.sv``), and no row covers those lines now. The operator
 ``drop_or_term`` can produce the same build error again on a later draw.
 
 The line numbers of the other rows have been followed through every change of

@@ -21,6 +21,7 @@ module nfe_align_chk
     input logic dec_hit_i,
     input logic dec_skip_i,
     input logic dec_pop_i,
+    input logic dec_fix_i,
     input logic str_valid_i,
     input ftq_idx_t str_ftq_idx_i,
     input logic part_valid_i,
@@ -148,6 +149,10 @@ module nfe_align_chk
 
   a_pop_with_block :
   assert property (@(posedge clk_i) disable iff (rst_i) dec_pop_i == (blk_valid_i && blk_ready_i));
+  // align holds every block while it waits for a correction, and the micro-op cache holds the
+  // build records of younger blocks meanwhile
+  a_no_pop_while_fixing :
+  assert property (@(posedge clk_i) disable iff (rst_i) dec_fix_i |-> !dec_pop_i);
   a_pop_matching_decision :
   assert property (@(posedge clk_i) disable iff (rst_i)
       dec_pop_i |-> dec_valid_i && (dec_ftq_idx_i == blk_ftq_idx_i));
@@ -166,9 +171,22 @@ module nfe_align_chk
   a_no_hit_after_groups :
   assert property (@(posedge clk_i) disable iff (rst_i) paired_i && decoding_q |-> !dec_hit_i);
 
-  // the straddle report of a decoded block comes with its pop, before the next decision
-  a_str_with_pop :
-  assert property (@(posedge clk_i) disable iff (rst_i) str_valid_i == (dec_pop_i && !dec_hit_i));
+  // the straddle report of a decoded block comes once, no later than its pop
+  logic reported_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || redirect_i || dec_pop_i) begin
+      reported_q <= 1'b0;
+    end else if (str_valid_i) begin
+      reported_q <= 1'b1;
+    end
+  end
+
+  a_str_once :
+  assert property (@(posedge clk_i) disable iff (rst_i) str_valid_i |-> !reported_q && !dec_hit_i);
+  a_str_by_pop :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      dec_pop_i && !dec_hit_i |-> reported_q || str_valid_i);
   a_str_for_head :
   assert property (@(posedge clk_i) disable iff (rst_i)
       str_valid_i |-> str_ftq_idx_i == blk_ftq_idx_i);
@@ -201,6 +219,7 @@ bind nfe_align nfe_align_chk u_align_chk (
     .dec_hit_i(uoc.dec_hit),
     .dec_skip_i(uoc.dec_skip),
     .dec_pop_i(uoc.dec_pop),
+    .dec_fix_i(uoc.dec_fix),
     .str_valid_i(uoc.str_valid),
     .str_ftq_idx_i(uoc.str_ftq_idx),
     .part_valid_i(part_valid_q),

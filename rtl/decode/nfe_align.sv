@@ -365,8 +365,9 @@ module nfe_align
   assign uoc.dec_pop = pop;
   assign uoc.dec_fix = waiting_q;
 
-  // straddle report of a decoded block in the cycle it leaves
-  assign uoc.str_valid = pop && !hit;
+  // straddle report of a decoded block with its first group, so that a block of several groups
+  // gives it before it leaves
+  assign uoc.str_valid = work && !hit && (base_q == '0);
   assign uoc.str_ftq_idx = blk.ftq_idx;
   assign uoc.str_straddle = partial_capture && own_turn;
 

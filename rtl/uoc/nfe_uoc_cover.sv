@@ -94,90 +94,34 @@ module nfe_uoc_cover
     end
   end
 
-  // block in parcels of both windows
+  // the final end arrives late, so every end is judged from the registered start and the lines,
+  // and the end only selects among the results
   logic [PARCEL_W-1:0] first;
-  logic [PARCEL_W-1:0] last;
-  logic [PARCEL_W-1:0] last_w1;
-  logic [PARCEL_W-1:0] last_w0;
 
   assign first = {1'b0, first_i};
-  assign last = first + PARCEL_W'(end_off_i);
-  assign last_w1 = last - PARCEL_W'(WIN_PARCELS);
-  assign last_w0 = last[4] ? PARCEL_W'(WIN_PARCELS - 1) : last;
 
   for (genvar entry = 0; entry < 2; entry++) begin : g_entry
     logic [PARCEL_W-1:0] from;
     logic [PARCEL_W-1:0] join_at;
-    logic covered;
-    logic at_cont;
-    logic at_fint;
-    logic at_branch;
     logic [BOTH-1:0] take;
     logic [BOTH-1:0][BLOCK_UOP_W-1:0] rank;
+    logic [WIN_PARCELS-1:0] end_fit;
+    logic [WIN_PARCELS-1:0] end_cont;
+    logic [WIN_PARCELS-1:0] end_branch;
+    br_kind_e [WIN_PARCELS-1:0] end_kind;
+    logic [WIN_PARCELS-1:0][BLOCK_UOP_W-1:0] end_count;
 
     assign from = first + PARCEL_W'(entry);
 
     // where the second window's part begins after the first window's chain
     assign join_at = from[4] ? '0 : (next[0] - PARCEL_W'(WIN_PARCELS));
 
-    // every parcel from the first micro-op to the end sits in a line of the chain, so a line
-    // lost from the middle of a chain is never bridged
-    logic [1:0] gapless;
-
-    always_comb begin
-      gapless = 2'b11;
-      for (int p = 0; p < WIN_PARCELS; p++) begin
-        if ((PARCEL_W'(p) >= from) && (PARCEL_W'(p) <= last_w0) && !from[4] && !held[0][p]) begin
-          gapless[0] = 1'b0;
-        end
-        if (last[4] && (PARCEL_W'(p) >= (from[4] ? '0 : join_at)) && (PARCEL_W'(p) <= last_w1) &&
-            !held[1][p]) begin
-          gapless[1] = 1'b0;
-        end
-      end
-    end
-
-    always_comb begin
-      covered = 1'b0;
-      if (from > last) begin
-        covered = 1'b0;
-      end else if (!from[4]) begin
-        covered = starts[0][from[3:0]] && (next[0] > last_w0);
-        if (last[4] && (join_at <= last_w1)) begin
-          covered = covered && starts[1][join_at[3:0]] && (next[1] > last_w1);
-        end
-      end else begin
-        covered = starts[1][0] && (next[1] > last_w1);
-      end
-    end
-
-    // the parcel at the final end, in the chain that owns it
-    always_comb begin
-      at_cont   = 1'b0;
-      at_fint   = 1'b0;
-      at_branch = 1'b0;
-      if (!last[4]) begin
-        at_cont   = cont[0][last[3:0]];
-        at_fint   = fint[0][last[3:0]];
-        at_branch = bend[0][{1'b0, last[3:0]}] && (bkind[0][{1'b0, last[3:0]}] == kind_i);
-      end else if (last_w1 < join_at) begin
-        at_branch = bend[0][WIN_PARCELS] && (bkind[0][WIN_PARCELS] == kind_i);
-      end else begin
-        at_cont   = cont[1][last_w1[3:0]];
-        at_fint   = fint[1][last_w1[3:0]];
-        at_branch = bend[1][{1'b0, last_w1[3:0]}] && (bkind[1][{1'b0, last_w1[3:0]}] == kind_i);
-      end
-    end
-
-    assign hit_o[entry] = covered && (&gapless) && !at_fint && (!taken_i || at_branch);
-    assign skip_next_o[entry] = at_cont;
-
-    // micro-ops of the block in order
+    // micro-ops of the block in order, up to the last parcel of both windows; a later end only
+    // keeps a prefix of them
     always_comb begin
       for (int p = 0; p < WIN_PARCELS; p++) begin
-        take[p] = starts[0][p] && (PARCEL_W'(p) >= from) && (PARCEL_W'(p) <= last);
-        take[p+WIN_PARCELS] = starts[1][p] && (PARCEL_W'(p) >= join_at) &&
-            (PARCEL_W'(p + WIN_PARCELS) <= last) && last[4];
+        take[p] = starts[0][p] && (PARCEL_W'(p) >= from);
+        take[p+WIN_PARCELS] = starts[1][p] && (PARCEL_W'(p) >= join_at);
       end
     end
 
@@ -188,7 +132,6 @@ module nfe_uoc_cover
         rank[p] = running;
         running = running + BLOCK_UOP_W'(take[p]);
       end
-      count_o[entry] = running;
     end
 
     always_comb begin
@@ -203,6 +146,81 @@ module nfe_uoc_cover
         end
       end
     end
+
+    // every possible end
+    always_comb begin
+      for (int e = 0; e < WIN_PARCELS; e++) begin
+        logic [PARCEL_W-1:0] last;
+        logic [PARCEL_W-1:0] last_w0;
+        logic [PARCEL_W-1:0] last_w1;
+        logic [1:0] gapless;
+        logic covered;
+        logic [BLOCK_UOP_W-1:0] count;
+
+        last = first + PARCEL_W'(e);
+        last_w1 = last - PARCEL_W'(WIN_PARCELS);
+        last_w0 = last[4] ? PARCEL_W'(WIN_PARCELS - 1) : last;
+
+        // every parcel from the first micro-op to the end sits in a line of the chain, so a line
+        // lost from the middle of a chain is never bridged
+        gapless = 2'b11;
+        for (int p = 0; p < WIN_PARCELS; p++) begin
+          if ((PARCEL_W'(p) >= from) && (PARCEL_W'(p) <= last_w0) && !from[4] && !held[0][p]) begin
+            gapless[0] = 1'b0;
+          end
+          if (last[4] && (PARCEL_W'(p) >= (from[4] ? '0 : join_at)) &&
+              (PARCEL_W'(p) <= last_w1) && !held[1][p]) begin
+            gapless[1] = 1'b0;
+          end
+        end
+
+        covered = 1'b0;
+        if (from > last) begin
+          covered = 1'b0;
+        end else if (!from[4]) begin
+          covered = starts[0][from[3:0]] && (next[0] > last_w0);
+          if (last[4] && (join_at <= last_w1)) begin
+            covered = covered && starts[1][join_at[3:0]] && (next[1] > last_w1);
+          end
+        end else begin
+          covered = starts[1][0] && (next[1] > last_w1);
+        end
+
+        // the parcel at the end, in the chain that owns it
+        end_cont[e] = 1'b0;
+        end_branch[e] = 1'b0;
+        end_kind[e] = BR_NONE;
+        end_fit[e] = covered && (&gapless);
+        if (!last[4]) begin
+          end_cont[e] = cont[0][last[3:0]];
+          end_fit[e] = end_fit[e] && !fint[0][last[3:0]];
+          end_branch[e] = bend[0][{1'b0, last[3:0]}];
+          end_kind[e] = bkind[0][{1'b0, last[3:0]}];
+        end else if (last_w1 < join_at) begin
+          end_branch[e] = bend[0][WIN_PARCELS];
+          end_kind[e] = bkind[0][WIN_PARCELS];
+        end else begin
+          end_cont[e] = cont[1][last_w1[3:0]];
+          end_fit[e] = end_fit[e] && !fint[1][last_w1[3:0]];
+          end_branch[e] = bend[1][{1'b0, last_w1[3:0]}];
+          end_kind[e] = bkind[1][{1'b0, last_w1[3:0]}];
+        end
+
+        count = '0;
+        for (int p = 0; p < BOTH; p++) begin
+          if (take[p] && (PARCEL_W'(p) <= last) && ((p < WIN_PARCELS) || last[4])) begin
+            count = count + BLOCK_UOP_W'(1);
+          end
+        end
+        end_count[e] = count;
+      end
+    end
+
+    // the final end selects
+    assign hit_o[entry] = end_fit[end_off_i] &&
+        (!taken_i || (end_branch[end_off_i] && (end_kind[end_off_i] == kind_i)));
+    assign skip_next_o[entry] = end_cont[end_off_i];
+    assign count_o[entry] = end_count[end_off_i];
   end
 
 endmodule

@@ -208,7 +208,7 @@ module nfe_uoc_decide
   // the final end arrives with the tag stage and decides whether the second window is used
   logic t2_live;
   logic reach_second;
-  way_mask_t [1:0] t2_cover_match;
+  way_mask_t [1:0] t2_reach_match;
   uoc_meta_t [1:0][WAYS-1:0] t2_meta;
   br_kind_e t2_kind;
 
@@ -217,8 +217,8 @@ module nfe_uoc_decide
   assign t2_live = t2_valid_q && lookup.valid;
   assign t2_take = t2_live && !flush;
   assign reach_second = ({1'b0, t2_start_q[4:1]} + 5'(lookup.pred.end_off)) >= 5'd16;
-  assign t2_cover_match[0] = t2_match_q[0];
-  assign t2_cover_match[1] = reach_second ? t2_match_q[1] : '0;
+  assign t2_reach_match[0] = t2_match_q[0];
+  assign t2_reach_match[1] = reach_second ? t2_match_q[1] : '0;
   assign t2_kind = lookup.pred.slot[lookup.pred.taken_slot].kind;
 
   for (genvar w = 0; w < 2; w++) begin : g_meta
@@ -227,6 +227,7 @@ module nfe_uoc_decide
 
   logic [1:0] t2_tag_error;
   way_mask_t [1:0] t2_use;
+  way_mask_t [1:0] t2_cover_use;
   logic [1:0] t2_hit;
   logic [1:0] t2_skip_next;
   logic [1:0][BLOCK_UOP_W-1:0] t2_count;
@@ -239,16 +240,20 @@ module nfe_uoc_decide
       .end_off_i(lookup.pred.end_off),
       .taken_i(lookup.pred.taken),
       .kind_i(t2_kind),
-      .match_i(t2_cover_match),
+      .match_i(t2_match_q),
       .tag_i(t2_tag_q),
       .meta_i(t2_meta),
       .tag_error_o(t2_tag_error),
-      .use_o(t2_use),
+      .use_o(t2_cover_use),
       .hit_o(t2_hit),
       .skip_next_o(t2_skip_next),
       .count_o(t2_count),
       .pick_o(t2_pick)
   );
+
+  // the second window takes part only when the final end reaches it
+  assign t2_use[0] = t2_cover_use[0];
+  assign t2_use[1] = reach_second ? t2_cover_use[1] : '0;
 
   entry_t t2_entry;
 
@@ -289,10 +294,10 @@ module nfe_uoc_decide
     if (rst_i) begin
       tag_clr_q <= '0;
     end else begin
-      tag_clr_q <= t2_tag_error & {2{t2_take}};
+      tag_clr_q <= t2_tag_error & {reach_second, 1'b1} & {2{t2_take}};
     end
     tag_clr_set_q  <= t2_set_q;
-    tag_clr_ways_q <= t2_cover_match;
+    tag_clr_ways_q <= t2_reach_match;
   end
 
   // blocks waiting for their decision, oldest at pq_rd_q
