@@ -596,11 +596,11 @@ for it.
 Build
 ~~~~~
 
-A decoded block's record goes from the decision to a build record queue.
-The build buffer finds the record of the block on the decoder output by its
-FTQ index, among the queued records and the one being pushed. The second is
-needed because ``nfe_align`` pops a block of three decode groups with its last
-group, in the cycle in which the decoder delivers the first. The build buffer
+A decoded block's record goes to a build record queue after every older block
+has left ``nfe_align`` (see Fetch-side handshake), at least one cycle before
+the decoder delivers the block's first micro-op. The build buffer finds
+the record of the block on the decoder output by its FTQ index, among the
+queued records and the one being pushed. The build buffer
 has two halves. One collects a block's micro-ops from the
 decoder output, up to sixteen, while the other writes the lines of the block
 before it, one per cycle, first the window of the block start and then the
@@ -716,10 +716,12 @@ straddle report of the previous decoded block, which ``nfe_align`` gives no
 later than the cycle in which it pops that block, so the handshake cannot
 deadlock. A block with a fault never hits.
 
-The record of a decoded block goes to the build buffer once the block is at
-the head of the decision queue, that is once every older block has left
-``nfe_align``, and not while ``dec_fix`` is high, so that no record of a block
-younger than a corrected one stays in the build buffer. Every redirect empties
+The record of a decoded block goes to the build buffer from the head of the
+decision queue, once every older block has left ``nfe_align`` and ``dec_fix``
+of the last pop has been registered, so that no record of a block younger than
+a corrected one stays in the build buffer. A block that ``nfe_align`` takes in
+the first cycle at the head sends its record from a register in the next
+cycle. Every redirect empties
 the decision queue and the pending blocks, because they hold blocks younger
 than the named instruction, and every redirect other than a predecode
 correction empties the build buffer and the stream stage. A predecode

@@ -167,6 +167,9 @@ module nfe_uoc_formal_top
   way_mask_t [1:0] load_ways;
   logic brec_push;
   uoc_brec_t brec;
+  logic [5:0] lock_valid;
+  logic [5:0][1:0][SET_W-1:0] lock_set;
+  way_mask_t [5:0][1:0] lock_list;
   way_mask_t lock_ways;
   way_mask_t [1:0] data_busy;
 
@@ -217,8 +220,6 @@ module nfe_uoc_formal_top
       .inval(u_inval_if.uoc),
       .lookup(u_lookup_if.uoc),
       .align(u_align_if.uoc),
-      .lk_read_o(lk_read),
-      .lk_set_o(lk_set),
       .lk_valid_i(lk_valid),
       .lk_kill_i(lk_kill),
       .lk_tag_i(lk_tag),
@@ -246,15 +247,35 @@ module nfe_uoc_formal_top
       .out_count_i(out_count),
       .out_ready_i(out_ready),
       .out_held_i(out_held),
-      .out_valid_i(out_valid),
-      .out_set_i(out_set),
-      .out_ways_i(out_ways),
       .brec_push_o(brec_push),
       .brec_o(brec),
-      .lock_set_i(bc_set),
-      .lock_ways_o(lock_ways),
+      .lock_valid_o(lock_valid),
+      .lock_set_o(lock_set),
+      .lock_ways_o(lock_list),
       .data_busy_o(data_busy)
   );
+
+  // the build must not replace lines that blocks in flight or waiting hits read
+  always_comb begin
+    lock_ways = '0;
+    for (int e = 0; e < 6; e++) begin
+      if (lock_valid[e]) begin
+        if (lock_set[e][0] == bc_set) lock_ways = lock_ways | lock_list[e][0];
+        if (lock_set[e][1] == bc_set) lock_ways = lock_ways | lock_list[e][1];
+      end
+    end
+    for (int e = 0; e < STREAM_DEPTH; e++) begin
+      if (out_valid[e]) begin
+        if (out_set[e][0] == bc_set) lock_ways = lock_ways | out_ways[e][0];
+        if (out_set[e][1] == bc_set) lock_ways = lock_ways | out_ways[e][1];
+      end
+    end
+  end
+
+  // the tag read of the launched block
+  assign lk_read = lookup_read;
+  assign lk_set[0] = lookup_read_start[5+:SET_W];
+  assign lk_set[1] = SET_W'(lookup_read_start[VA_W-1:5] + WIN_W'(1));
 
   nfe_uoc_build #(
       .SETS(SETS),

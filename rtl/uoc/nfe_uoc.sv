@@ -114,6 +114,11 @@ module nfe_uoc
   way_mask_t [STREAM_DEPTH-1:0][1:0] out_ways;
   logic brec_push;
   uoc_brec_t brec;
+  localparam int unsigned LOCKS = 6;
+
+  logic [LOCKS-1:0] lock_valid;
+  logic [LOCKS-1:0][1:0][SET_W-1:0] lock_set;
+  way_mask_t [LOCKS-1:0][1:0] lock_list;
   way_mask_t lock_ways;
   way_mask_t [1:0] data_busy;
 
@@ -127,8 +132,6 @@ module nfe_uoc
       .inval(inval),
       .lookup(lookup),
       .align(align),
-      .lk_read_o(lk_read),
-      .lk_set_o(lk_set),
       .lk_valid_i(lk_valid),
       .lk_kill_i(lk_kill),
       .lk_tag_i(lk_tag),
@@ -156,13 +159,11 @@ module nfe_uoc
       .out_count_i(out_count),
       .out_ready_i(stream.ready),
       .out_held_i(out_held),
-      .out_valid_i(out_valid),
-      .out_set_i(out_set),
-      .out_ways_i(out_ways),
       .brec_push_o(brec_push),
       .brec_o(brec),
-      .lock_set_i(bc_set),
-      .lock_ways_o(lock_ways),
+      .lock_valid_o(lock_valid),
+      .lock_set_o(lock_set),
+      .lock_ways_o(lock_list),
       .data_busy_o(data_busy)
   );
 
@@ -193,6 +194,28 @@ module nfe_uoc
       .set_o(out_set),
       .ways_o(out_ways)
   );
+
+  // ways of the build's set that blocks in flight or waiting hits will read
+  function automatic way_mask_t ways_in(logic [1:0][SET_W-1:0] set, way_mask_t [1:0] ways,
+                                        logic [SET_W-1:0] query);
+    return ((set[0] == query) ? ways[0] : '0) | ((set[1] == query) ? ways[1] : '0);
+  endfunction
+
+  always_comb begin
+    lock_ways = '0;
+    for (int e = 0; e < LOCKS; e++) begin
+      if (lock_valid[e]) lock_ways = lock_ways | ways_in(lock_set[e], lock_list[e], bc_set);
+    end
+    for (int e = 0; e < STREAM_DEPTH; e++) begin
+      if (out_valid[e]) lock_ways = lock_ways | ways_in(out_set[e], out_ways[e], bc_set);
+    end
+  end
+
+  // the tag read of the launched block
+  assign lk_read = lookup.read;
+
+  assign lk_set[0] = lookup.read_start[5+:SET_W];
+  assign lk_set[1] = lookup.read_start[5+:SET_W] + SET_W'(1);
 
   // the miss event marks the decoded blocks that align takes
   assign ev_miss_o = align.dec_pop && !align.dec_hit;

@@ -25,7 +25,8 @@ module nfe_uoc_cover
 
   localparam int unsigned BOTH = 2 * WIN_PARCELS;
 
-  // chain of each window
+  // chain of each window, from every matching line; a parity error makes the block miss at the end
+  // rather than take its lines out here, which keeps the parity trees off the chain
   logic [1:0][WIN_PARCELS-1:0] starts;
   logic [1:0][WIN_PARCELS-1:0] cont;
   logic [1:0][WIN_PARCELS-1:0] fint;
@@ -64,7 +65,7 @@ module nfe_uoc_cover
         slot[window][p]  = '0;
       end
       for (int way = 0; way < WAYS; way++) begin
-        if (use_o[window][way]) begin
+        if (match_i[window][way]) begin
           starts[window] = starts[window] | tag_i[window][way].starts;
           for (int p = 0; p < WIN_PARCELS; p++) begin
             if ((NEXT_W'(p) >= NEXT_W'(tag_i[window][way].first)) &&
@@ -190,7 +191,7 @@ module nfe_uoc_cover
         end_cont[e] = 1'b0;
         end_branch[e] = 1'b0;
         end_kind[e] = BR_NONE;
-        end_fit[e] = covered && (&gapless);
+        end_fit[e] = covered && (&gapless) && !(tag_error_o[1] && last[4]);
         if (!last[4]) begin
           end_cont[e] = cont[0][last[3:0]];
           end_fit[e] = end_fit[e] && !fint[0][last[3:0]];
@@ -216,8 +217,8 @@ module nfe_uoc_cover
       end
     end
 
-    // the final end selects
-    assign hit_o[entry] = end_fit[end_off_i] &&
+    // the final end selects, and a window with a parity error keeps a block that needs it out
+    assign hit_o[entry] = end_fit[end_off_i] && !(tag_error_o[0] && !from[4]) &&
         (!taken_i || (end_branch[end_off_i] && (end_kind[end_off_i] == kind_i)));
     assign skip_next_o[entry] = end_cont[end_off_i];
     assign count_o[entry] = end_count[end_off_i];

@@ -4,7 +4,8 @@ module nfe_uoc_decide
 #(
     parameter  int unsigned SETS  = 64,
     parameter  int unsigned WAYS  = UOC_WAYS,
-    localparam int unsigned SET_W = $clog2(SETS)
+    localparam int unsigned SET_W = $clog2(SETS),
+    localparam int unsigned LOCKS = 6
 ) (
     input logic clk_i,
     input logic rst_i,
@@ -13,9 +14,7 @@ module nfe_uoc_decide
     nfe_uoc_lookup_if.uoc lookup,
     nfe_uoc_align_if.uoc align,
 
-    // tag reads, and the metadata rows by bank one cycle later
-    output logic lk_read_o,
-    output logic [1:0][SET_W-1:0] lk_set_o,
+    // tags of both windows of the launched block, and the metadata rows by bank one cycle later
     input logic [1:0][WAYS-1:0] lk_valid_i,
     input logic [1:0][WAYS-1:0] lk_kill_i,
     input uoc_tag_t [1:0][WAYS-1:0] lk_tag_i,
@@ -53,17 +52,16 @@ module nfe_uoc_decide
     input logic [STREAM_DEPTH_W:0] out_count_i,
     input logic out_ready_i,
     input logic [1:0][WAYS-1:0] out_held_i,
-    input logic [STREAM_DEPTH-1:0] out_valid_i,
-    input logic [STREAM_DEPTH-1:0][1:0][SET_W-1:0] out_set_i,
-    input logic [STREAM_DEPTH-1:0][1:0][WAYS-1:0] out_ways_i,
 
     // decoded block handed to the build buffer
     output logic brec_push_o,
     output uoc_brec_t brec_o,
 
-    // ways that a build write must not replace, and macros it must not write
-    input logic [SET_W-1:0] lock_set_i,
-    output logic [WAYS-1:0] lock_ways_o,
+    // lines that blocks in flight will read, which a build write must not replace, and macros it
+    // must not write
+    output logic [LOCKS-1:0] lock_valid_o,
+    output logic [LOCKS-1:0][1:0][SET_W-1:0] lock_set_o,
+    output logic [LOCKS-1:0][1:0][WAYS-1:0] lock_ways_o,
     output logic [1:0][WAYS-1:0] data_busy_o
 );
 
@@ -138,6 +136,7 @@ module nfe_uoc_decide
 
   // tag compare in the I-cache launch cycle
   win_t [1:0] window;
+  logic [1:0][SET_W-1:0] lk_set;
   way_mask_t [1:0] match;
   way_mask_t [1:0] early_match;
   way_mask_t [1:0] early_want;
@@ -145,10 +144,9 @@ module nfe_uoc_decide
 
   assign window[0] = lookup.read_start[VA_W-1:5];
   assign window[1] = window[0] + WIN_W'(1);
-  assign lk_read_o = lookup.read;
 
   for (genvar w = 0; w < 2; w++) begin : g_window
-    assign lk_set_o[w] = window[w][SET_W-1:0];
+    assign lk_set[w] = window[w][SET_W-1:0];
 
     // the read leaves out the kill and write terms, which depend on it through the build buffer
     always_comb begin
@@ -156,7 +154,7 @@ module nfe_uoc_decide
         early_match[w][way] = lk_valid_i[w][way] &&
             tag_matches(lk_tag_i[w][way], window[w], lookup.translated, lookup.asid);
         match[w][way] = early_match[w][way] && !lk_kill_i[w][way] &&
-            !(wr_valid_i && (wr_set_i == lk_set_o[w]) && (wr_way_i == SLOT_W'(way)));
+            !(wr_valid_i && (wr_set_i == lk_set[w]) && (wr_way_i == SLOT_W'(way)));
       end
     end
   end
@@ -167,7 +165,7 @@ module nfe_uoc_decide
       logic w;
       w = lookup.read_start[5] ^ bank[0];
       early_want[bank] = early_match[w];
-      early_row[bank]  = DATA_ROW_W'(lk_set_o[w][SET_W-1:1]);
+      early_row[bank]  = DATA_ROW_W'(lk_set[w][SET_W-1:1]);
     end
   end
 
@@ -199,7 +197,7 @@ module nfe_uoc_decide
       t2_start_q <= lookup.read_start;
       t2_translated_q <= lookup.translated;
       t2_asid_q <= lookup.asid;
-      t2_set_q <= lk_set_o;
+      t2_set_q <= lk_set;
       t2_match_q <= match;
       t2_tag_q <= lk_tag_i;
     end
@@ -373,6 +371,7 @@ module nfe_uoc_decide
   logic [COUNT_W-1:0] dq_count_q;
 
   logic load_q;
+  logic brec_head;
   ftq_idx_t load_idx_q;
   vaddr_t load_start_q;
   logic load_taken_q;
@@ -397,12 +396,14 @@ module nfe_uoc_decide
       (!need_str || str_known) && (!hit_try || (cand_data && out_space));
   assign decide_hit = hit_try && !data_error;
 
-  // a pending block takes the coverage stage's place in the queue when it is not decided at once
+  // every block of the coverage stage is written to the pending queue, and a decision takes the
+  // oldest entry, which is that block itself when none waits; the write does not wait for the
+  // decision, which comes late in the cycle
   logic pq_push;
   logic pq_pop;
 
-  assign pq_pop  = decide && cand_from_pq;
-  assign pq_push = t2_take && !(decide && !cand_from_pq);
+  assign pq_pop  = decide;
+  assign pq_push = t2_take;
 
   // macros whose output a block in flight still needs; every holder of a macro holds one row
   logic [1:0][WAYS-1:0][DATA_ROW_W-1:0] held_row_q;
@@ -617,20 +618,19 @@ module nfe_uoc_decide
     end
   end
 
+  // the fields follow the candidate in every cycle and count only with their valid bits
   always_ff @(posedge clk_i) begin
-    if (decide) begin
-      load_idx_q <= cand.ftq_idx;
-      load_start_q <= cand.start;
-      load_taken_q <= cand.taken;
-      load_target_q <= cand.target;
-      load_count_q <= cand.count[entry_sel];
-      load_pick_q <= cand.pick[entry_sel];
-      load_set_q <= cand.set;
-      load_ways_q <= cand.ways;
-      load_seq_q <= hit_seq_q;
-      data_clr_set_q <= cand.set;
-      data_clr_ways_q <= cand.ways;
-    end
+    load_idx_q <= cand.ftq_idx;
+    load_start_q <= cand.start;
+    load_taken_q <= cand.taken;
+    load_target_q <= cand.target;
+    load_count_q <= cand.count[entry_sel];
+    load_pick_q <= cand.pick[entry_sel];
+    load_set_q <= cand.set;
+    load_ways_q <= cand.ways;
+    load_seq_q <= hit_seq_q;
+    data_clr_set_q <= cand.set;
+    data_clr_ways_q <= cand.ways;
   end
 
   // hits are numbered in order, so a predecode correction can keep those that align has taken
@@ -670,7 +670,7 @@ module nfe_uoc_decide
         if (lines_reported(dq_q[e].brec.start, dq_q[e].brec.line_cross, dq_q[e].brec.line_way)) begin
           dq_q[e].brec.buildable <= 1'b0;
         end
-        if (brec_push_o && (dq_rd_q == PTR_W'(e))) dq_q[e].pushed <= 1'b1;
+        if (brec_head && (dq_rd_q == PTR_W'(e))) dq_q[e].pushed <= 1'b1;
       end
     end
   end
@@ -707,9 +707,37 @@ module nfe_uoc_decide
   assign align.dec_skip = dq_q[dq_rd_q].skip;
 
   // the record of a decoded block goes to the build buffer once every older block has left align,
-  // but not while align waits for a predecode correction, which keeps the build records
-  assign brec_push_o = (dq_count_q != '0) && !dq_q[dq_rd_q].pushed && !align.dec_fix;
-  assign brec_o = dq_q[dq_rd_q].brec;
+  // and not while align waits for a predecode correction, which keeps the build records; the
+  // correction of the last pop is known one cycle later, so a block that align takes in the cycle
+  // after it became the head sends its record from a register
+  logic pop_q;
+  logic fix_q;
+  logic brec_late_q;
+  uoc_brec_t brec_late;
+
+  assign brec_head = (dq_count_q != '0) && !dq_q[dq_rd_q].pushed && !pop_q && !fix_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      pop_q <= 1'b0;
+      fix_q <= 1'b0;
+      brec_late_q <= 1'b0;
+    end else begin
+      pop_q <= pop && !flush;
+      fix_q <= align.dec_fix && !flush;
+      brec_late_q <= pop && !dq_q[dq_rd_q].pushed && !brec_head && !flush;
+    end
+    if (pop) begin
+      brec_late <= dq_q[dq_rd_q].brec;
+      if (lines_reported(dq_q[dq_rd_q].brec.start, dq_q[dq_rd_q].brec.line_cross,
+                         dq_q[dq_rd_q].brec.line_way)) begin
+        brec_late.buildable <= 1'b0;
+      end
+    end
+  end
+
+  assign brec_push_o = brec_late_q || brec_head;
+  assign brec_o = brec_late_q ? brec_late : dq_q[dq_rd_q].brec;
 
   // hit to the stream stage
   assign load_o = load_q;
@@ -736,24 +764,19 @@ module nfe_uoc_decide
 
   assign data_busy_o = rd_en_o | held;
 
-  // ways that blocks in flight will read
-  function automatic way_mask_t ways_in(logic [1:0][SET_W-1:0] set, way_mask_t [1:0] ways,
-                                        logic [SET_W-1:0] query);
-    return ((set[0] == query) ? ways[0] : '0) | ((set[1] == query) ? ways[1] : '0);
-  endfunction
-
+  // lines that the coverage stage, the pending blocks and the hit being loaded will read
   always_comb begin
-    lock_ways_o = '0;
-    if (t2_valid_q) lock_ways_o = lock_ways_o | ways_in(t2_set_q, t2_match_q, lock_set_i);
+    lock_valid_o[0] = t2_valid_q;
+    lock_set_o[0] = t2_set_q;
+    lock_ways_o[0] = t2_match_q;
     for (int e = 0; e < PQ_DEPTH; e++) begin
-      if (COUNT_W'(PTR_W'(PTR_W'(e) - pq_rd_q)) < pq_count_q) begin
-        lock_ways_o = lock_ways_o | ways_in(pq_q[e].set, pq_q[e].ways, lock_set_i);
-      end
+      lock_valid_o[1+e] = pq_live[e];
+      lock_set_o[1+e] = pq_q[e].set;
+      lock_ways_o[1+e] = pq_q[e].ways;
     end
-    if (load_q) lock_ways_o = lock_ways_o | ways_in(load_set_q, load_ways_q, lock_set_i);
-    for (int e = 0; e < STREAM_DEPTH; e++) begin
-      if (out_valid_i[e]) lock_ways_o = lock_ways_o | ways_in(out_set_i[e], out_ways_i[e], lock_set_i);
-    end
+    lock_valid_o[LOCKS-1] = load_q;
+    lock_set_o[LOCKS-1] = load_set_q;
+    lock_ways_o[LOCKS-1] = load_ways_q;
   end
 
   // the straddle report names a decoded block; its ftq index is all that is kept

@@ -88,24 +88,6 @@ module nfe_uoc_stream
   assign cur_group = waiting && group_q;
   assign cur = waiting ? hit_q[rd_q] : load;
 
-  // one multiplexer per micro-op position over the held macro outputs
-  uoc_uop_t [BLOCK_UOPS-1:0] cur_data;
-
-  always_comb begin
-    for (int k = 0; k < BLOCK_UOPS; k++) begin
-      logic bank;
-      bank = cur.start[5] ^ cur.pick[k].parcel[4];
-      cur_data[k] = '0;
-      for (int way = 0; way < WAYS; way++) begin
-        for (int s = 0; s < LINE_UOPS; s++) begin
-          if ((cur.pick[k].way == SLOT_W'(way)) && (cur.pick[k].slot == SLOT_W'(s))) begin
-            cur_data[k] = rdata_i[bank][way][s];
-          end
-        end
-      end
-    end
-  end
-
   // rebuild the micro-ops of one group
   logic [STREAM_W-1:0] lane_v;
   logic [STREAM_W-1:0] parity_unused;
@@ -117,14 +99,26 @@ module nfe_uoc_stream
   always_comb begin
     for (int lane = 0; lane < STREAM_W; lane++) begin
       logic [BLOCK_UOP_W-1:0] position;
+      uoc_pick_t pick;
+      logic bank;
       logic [OFF_W-1:0] parcel;
       uoc_uop_t stored;
       logic [OFF_W-1:0] offset;
       logic [PAGE_OFF_W-1:0] page_off;
 
+      // one multiplexer per queue position over the held macro outputs
       position = {1'b0, cur_group, 3'd0} + BLOCK_UOP_W'(lane);
-      parcel = cur.pick[position[3:0]].parcel[3:0];
-      stored = cur_data[position[3:0]];
+      pick = cur.pick[position[3:0]];
+      bank = cur.start[5] ^ pick.parcel[4];
+      parcel = pick.parcel[3:0];
+      stored = '0;
+      for (int way = 0; way < WAYS; way++) begin
+        for (int s = 0; s < LINE_UOPS; s++) begin
+          if ((pick.way == SLOT_W'(way)) && (pick.slot == SLOT_W'(s))) begin
+            stored = rdata_i[bank][way][s];
+          end
+        end
+      end
       offset = parcel - cur.start[4:1];
       page_off = cur.start[PAGE_OFF_W-1:0] + PAGE_OFF_W'({offset, 1'b0});
 

@@ -62,9 +62,7 @@ module nfe_uoc_decide_part
     input ftq_idx_t align_str_ftq_idx_i,
     input logic align_str_straddle_i,
 
-    // tag reads, and the metadata rows by bank one cycle later
-    output logic lk_read_o,
-    output logic [1:0][SET_W-1:0] lk_set_o,
+    // tags of both windows of the launched block, and the metadata rows by bank one cycle later
     input logic [1:0][WAYS-1:0] lk_valid_i,
     input logic [1:0][WAYS-1:0] lk_kill_i,
     input uoc_tag_t [1:0][WAYS-1:0] lk_tag_i,
@@ -102,17 +100,15 @@ module nfe_uoc_decide_part
     input logic [STREAM_DEPTH_W:0] out_count_i,
     input logic out_ready_i,
     input logic [1:0][WAYS-1:0] out_held_i,
-    input logic [STREAM_DEPTH-1:0] out_valid_i,
-    input logic [STREAM_DEPTH-1:0][1:0][SET_W-1:0] out_set_i,
-    input logic [STREAM_DEPTH-1:0][1:0][WAYS-1:0] out_ways_i,
 
     // decoded block handed to the build buffer
     output logic brec_push_o,
     output uoc_brec_t brec_o,
 
-    // ways that a build write must not replace, and macros it must not write
-    input logic [SET_W-1:0] lock_set_i,
-    output logic [WAYS-1:0] lock_ways_o,
+    // lines that blocks in flight will read, and macros that a build must not write
+    output logic [5:0] lock_valid_o,
+    output logic [5:0][1:0][SET_W-1:0] lock_set_o,
+    output logic [5:0][1:0][WAYS-1:0] lock_ways_o,
     output logic [1:0][WAYS-1:0] data_busy_o
 );
 
@@ -184,8 +180,6 @@ module nfe_uoc_decide_part
       .inval(u_inval_if.uoc),
       .lookup(u_lookup_if.uoc),
       .align(u_align_if.uoc),
-      .lk_read_o(lk_read_o),
-      .lk_set_o(lk_set_o),
       .lk_valid_i(lk_valid_i),
       .lk_kill_i(lk_kill_i),
       .lk_tag_i(lk_tag_i),
@@ -213,12 +207,10 @@ module nfe_uoc_decide_part
       .out_count_i(out_count_i),
       .out_ready_i(out_ready_i),
       .out_held_i(out_held_i),
-      .out_valid_i(out_valid_i),
-      .out_set_i(out_set_i),
-      .out_ways_i(out_ways_i),
       .brec_push_o(brec_push_o),
       .brec_o(brec_o),
-      .lock_set_i(lock_set_i),
+      .lock_valid_o(lock_valid_o),
+      .lock_set_o(lock_set_o),
       .lock_ways_o(lock_ways_o),
       .data_busy_o(data_busy_o)
   );
