@@ -203,7 +203,7 @@ module nfe_uoc_decide
     end
   end
 
-  // the final end arrives with the tag stage and decides whether the second window is used
+  // inputs of the tag stage
   logic t2_live;
   logic reach_second;
   way_mask_t [1:0] t2_reach_match;
@@ -249,7 +249,7 @@ module nfe_uoc_decide
       .pick_o(t2_pick)
   );
 
-  // the second window takes part only when the final end reaches it
+  // second window only when reached
   assign t2_use[0] = t2_cover_use[0];
   assign t2_use[1] = reach_second ? t2_cover_use[1] : '0;
 
@@ -396,16 +396,15 @@ module nfe_uoc_decide
       (!need_str || str_known) && (!hit_try || (cand_data && out_space));
   assign decide_hit = hit_try && !data_error;
 
-  // every block of the coverage stage is written to the pending queue, and a decision takes the
-  // oldest entry, which is that block itself when none waits; the write does not wait for the
-  // decision, which comes late in the cycle
+  // every coverage block is written to the pending queue without waiting for the late decision,
+  // which takes it back at once when no older block waits
   logic pq_push;
   logic pq_pop;
 
   assign pq_pop  = decide;
   assign pq_push = t2_take;
 
-  // macros whose output a block in flight still needs; every holder of a macro holds one row
+  // held macro outputs; every holder of a macro holds one row
   logic [1:0][WAYS-1:0][DATA_ROW_W-1:0] held_row_q;
   logic load_finish;
   way_mask_t [1:0] hold_out;
@@ -661,7 +660,7 @@ module nfe_uoc_decide
     end
   end
 
-  // decided misses follow the I-cache reports until their record goes to the build buffer
+  // decided misses follow the I-cache reports
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < DQ_DEPTH; e++) begin
       if (decide && (dq_wr_q == PTR_W'(e))) begin
@@ -706,10 +705,8 @@ module nfe_uoc_decide
   assign align.dec_hit = dq_q[dq_rd_q].hit;
   assign align.dec_skip = dq_q[dq_rd_q].skip;
 
-  // the record of a decoded block goes to the build buffer once every older block has left align,
-  // and not while align waits for a predecode correction, which keeps the build records; the
-  // correction of the last pop is known one cycle later, so a block that align takes in the cycle
-  // after it became the head sends its record from a register
+  // a decoded block's record waits until every older block has left align and the registered
+  // dec_fix of the last pop is known, because a predecode correction keeps the build records
   logic pop_q;
   logic fix_q;
   logic brec_late_q;
