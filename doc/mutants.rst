@@ -304,6 +304,14 @@ id  status     reason
 77  drawn      as row 69, with ``.cont``
 33  equivalent line gone when the build buffer of the micro-op cache took the decoder
                groups into registers, which replaced ``fill_q`` by a count per window
+34  killed     line gone when the coverage test came to judge every possible end and
+               let the final end select, which made the second window's ``take``
+               term independent of the end in ``nfe_uoc_cover``
+36  killed     line gone when the stream stage lost its copy of the block and took its
+               hits from a queue of registered decisions in ``nfe_uoc_stream``
+42  killed     line gone when the tag compare moved into the I-cache launch cycle,
+               which computes the second window's reach in the coverage stage from
+               the registered start and the final end
 83  killed     line gone when the fill of the micro-op cache build gained a cycle
                in which it registers the stored micro-ops
 109 killed     line gone when the ready of ``nfe_decode`` to ``nfe_align`` became the
@@ -312,6 +320,9 @@ id  status     reason
 112 killed     line gone when the write valid of ``nfe_decode`` stopped waiting on
                the flushing redirect, which the skid buffer and the micro-op queue
                apply themselves
+133 killed     line gone when the stream stage took its hits from a queue of
+               registered decisions and its credit compare was written for that
+               queue; rows 135 to 141 (killed) and 142 (survived) went with it
 === ========== =====================================================================
 
 Row 39 was rewritten before it was removed: when its line changed, its old and
@@ -320,13 +331,15 @@ survivor for one release. Row 57 now holds that text and its original fault
 (``==`` to ``!=`` in the wrap of the round-robin pointer). No other row has had
 its old text, new text or operator changed since its draw.
 
-Rows 7, 16 and 41 were killed before their lines went, and row 38 was never
-run. Their logic is still in the design (``starts[0] = !tail_first;`` and the
-``load_group`` assignment of ``nfe_align.sv``, the chain-start OR of
-``nfe_uoc_build.sv`` and ``bank_window[1]`` of ``nfe_uoc_decide.sv``), and no
-row covers those lines now. The operator ``drop_or_term`` can produce the same
-build error again on a later draw. Rows 109 and 112 were killed before their
-lines went.
+Rows 7, 16, 34, 36, 41 and 42 were killed before their lines went, and row 38
+was never run. Their logic is still in the design (``starts[0] = !tail_first;``
+and the ``load_group`` assignment of ``nfe_align.sv``, the chain-start OR of
+``nfe_uoc_build.sv``, the second window's ``take`` in ``nfe_uoc_cover.sv``, the
+select of the current hit ``cur`` in ``nfe_uoc_stream.sv``, and the bank of
+each window and ``reach_second`` in ``nfe_uoc_decide.sv``), and no row covers
+those lines now. The operator ``drop_or_term`` can produce the same build error
+again on a later draw. Rows 109, 112, 133 and 135 to 141 were killed before
+their lines went, and row 142 survived until its line went.
 
 The line numbers of the other rows have been followed through every change of
 their files. Rows 1 and 2 hold text that now occurs on three lines of
@@ -433,7 +446,7 @@ builds start first.
 Results
 -------
 
-The table holds 130 rows, 71 of control and 59 of datapath lines.
+The table holds 118 rows, 61 of control and 57 of datapath lines.
 
 ======= ======= ====== ======== ========== ======== ========
 unit    control data   killed   equivalent waived   survived
@@ -444,8 +457,8 @@ ctrl    4       2      5        0          1        0
 decode  17      17     33       1          0        0
 fetch   5       3      8        0          0        0
 ftq     2       0      2        0          0        0
-uoc     32      25     54       2          0        1
-total   71      59     122      5          2        1
+uoc     22      23     43       2          0        0
+total   61      57     111      5          2        0
 ======= ======= ====== ======== ========== ======== ========
 
 The first full run of the table took 44 minutes 28 seconds with

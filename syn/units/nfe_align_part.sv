@@ -38,6 +38,8 @@ module nfe_align_part
     input logic [1:0][IC_WAY_W-1:0] blk_line_way_i,
 
     // micro-op cache lookup
+    input logic lookup_read_i,
+    input vaddr_t lookup_read_start_i,
     input logic lookup_valid_i,
     input ftq_idx_t lookup_ftq_idx_i,
     input vaddr_t lookup_start_i,
@@ -62,6 +64,7 @@ module nfe_align_part
     input logic uoc_dec_hit_i,
     input logic uoc_dec_skip_i,
     output logic uoc_dec_pop_o,
+    output logic uoc_dec_fix_o,
     output logic uoc_str_valid_o,
     output ftq_idx_t uoc_str_ftq_idx_o,
     output logic uoc_str_straddle_o,
@@ -128,6 +131,8 @@ module nfe_align_part
   assign u_blk_if.line_way = blk_line_way_i;
 
   // micro-op cache lookup
+  assign u_lookup_if.read = lookup_read_i;
+  assign u_lookup_if.read_start = lookup_read_start_i;
   assign u_lookup_if.valid = lookup_valid_i;
   assign u_lookup_if.ftq_idx = lookup_ftq_idx_i;
   assign u_lookup_if.start = lookup_start_i;
@@ -152,6 +157,7 @@ module nfe_align_part
   assign u_uoc_if.dec_hit = uoc_dec_hit_i;
   assign u_uoc_if.dec_skip = uoc_dec_skip_i;
   assign uoc_dec_pop_o = u_uoc_if.dec_pop;
+  assign uoc_dec_fix_o = u_uoc_if.dec_fix;
   assign uoc_str_valid_o = u_uoc_if.str_valid;
   assign uoc_str_ftq_idx_o = u_uoc_if.str_ftq_idx;
   assign uoc_str_straddle_o = u_uoc_if.str_straddle;

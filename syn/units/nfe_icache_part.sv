@@ -105,6 +105,8 @@ module nfe_icache_part
     output logic inval_all_o,
 
     // micro-op cache lookup
+    output logic uoc_lookup_read_o,
+    output vaddr_t uoc_lookup_read_start_o,
     output logic uoc_lookup_valid_o,
     output ftq_idx_t uoc_lookup_ftq_idx_o,
     output vaddr_t uoc_lookup_start_o,
@@ -233,6 +235,8 @@ module nfe_icache_part
   assign inval_all_o = u_inval_if.all;
 
   // micro-op cache lookup
+  assign uoc_lookup_read_o = u_uoc_lookup_if.read;
+  assign uoc_lookup_read_start_o = u_uoc_lookup_if.read_start;
   assign uoc_lookup_valid_o = u_uoc_lookup_if.valid;
   assign uoc_lookup_ftq_idx_o = u_uoc_lookup_if.ftq_idx;
   assign uoc_lookup_start_o = u_uoc_lookup_if.start;

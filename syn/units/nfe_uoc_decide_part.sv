@@ -35,7 +35,9 @@ module nfe_uoc_decide_part
     input logic [IC_WAY_W-1:0] inval_way_i,
     input logic inval_all_i,
 
-    // micro-op cache lookup
+    // micro-op cache lookup, launch and tag stage
+    input logic lookup_read_i,
+    input vaddr_t lookup_read_start_i,
     input logic lookup_valid_i,
     input ftq_idx_t lookup_ftq_idx_i,
     input vaddr_t lookup_start_i,
@@ -55,13 +57,12 @@ module nfe_uoc_decide_part
     output logic align_dec_hit_o,
     output logic align_dec_skip_o,
     input logic align_dec_pop_i,
+    input logic align_dec_fix_i,
     input logic align_str_valid_i,
     input ftq_idx_t align_str_ftq_idx_i,
     input logic align_str_straddle_i,
 
-    // tag reads, and the metadata rows by bank one cycle later
-    output logic lk_read_o,
-    output logic [1:0][SET_W-1:0] lk_set_o,
+    // tags of both windows of the launched block, and the metadata rows by bank one cycle later
     input logic [1:0][WAYS-1:0] lk_valid_i,
     input logic [1:0][WAYS-1:0] lk_kill_i,
     input uoc_tag_t [1:0][WAYS-1:0] lk_tag_i,
@@ -82,7 +83,7 @@ module nfe_uoc_decide_part
     output logic [1:0][DATA_ROW_W-1:0] rd_row_o,
     input uoc_line_t [1:0][WAYS-1:0] rdata_i,
 
-    // hit handed to the stream stage
+    // registered hit decision for the stream stage
     output logic load_o,
     output ftq_idx_t load_idx_o,
     output vaddr_t load_start_o,
@@ -92,23 +93,23 @@ module nfe_uoc_decide_part
     output uoc_pick_t [BLOCK_UOPS-1:0] load_pick_o,
     output logic [1:0][SET_W-1:0] load_set_o,
     output logic [1:0][WAYS-1:0] load_ways_o,
-    input logic out_busy_i,
-    input logic out_done_i,
-    input logic out_load_done_i,
-    input logic [1:0][SET_W-1:0] out_set_i,
-    input logic [1:0][WAYS-1:0] out_ways_i,
-    output logic out_keep_o,
+    output logic [HIT_SEQ_W-1:0] load_seq_o,
+    output logic [HIT_SEQ_W-1:0] align_seq_o,
+
+    // state of the stream stage, from its registers
+    input logic [STREAM_DEPTH_W:0] out_count_i,
+    input logic out_ready_i,
+    input logic [1:0][WAYS-1:0] out_held_i,
 
     // decoded block handed to the build buffer
     output logic brec_push_o,
     output uoc_brec_t brec_o,
 
-    // ways that a build write must not replace, and macros it must not write
-    input logic [SET_W-1:0] lock_set_i,
-    output logic [WAYS-1:0] lock_ways_o,
-    output logic [1:0][WAYS-1:0] data_busy_o,
-
-    output logic ev_miss_o
+    // lines that blocks in flight will read, and macros that a build must not write
+    output logic [5:0] lock_valid_o,
+    output logic [5:0][1:0][SET_W-1:0] lock_set_o,
+    output logic [5:0][1:0][WAYS-1:0] lock_ways_o,
+    output logic [1:0][WAYS-1:0] data_busy_o
 );
 
   nfe_redirect_if u_redirect_if ();
@@ -143,6 +144,8 @@ module nfe_uoc_decide_part
   assign u_inval_if.all = inval_all_i;
 
   // micro-op cache lookup
+  assign u_lookup_if.read = lookup_read_i;
+  assign u_lookup_if.read_start = lookup_read_start_i;
   assign u_lookup_if.valid = lookup_valid_i;
   assign u_lookup_if.ftq_idx = lookup_ftq_idx_i;
   assign u_lookup_if.start = lookup_start_i;
@@ -162,6 +165,7 @@ module nfe_uoc_decide_part
   assign align_dec_hit_o = u_align_if.dec_hit;
   assign align_dec_skip_o = u_align_if.dec_skip;
   assign u_align_if.dec_pop = align_dec_pop_i;
+  assign u_align_if.dec_fix = align_dec_fix_i;
   assign u_align_if.str_valid = align_str_valid_i;
   assign u_align_if.str_ftq_idx = align_str_ftq_idx_i;
   assign u_align_if.str_straddle = align_str_straddle_i;
@@ -176,8 +180,6 @@ module nfe_uoc_decide_part
       .inval(u_inval_if.uoc),
       .lookup(u_lookup_if.uoc),
       .align(u_align_if.uoc),
-      .lk_read_o(lk_read_o),
-      .lk_set_o(lk_set_o),
       .lk_valid_i(lk_valid_i),
       .lk_kill_i(lk_kill_i),
       .lk_tag_i(lk_tag_i),
@@ -200,18 +202,17 @@ module nfe_uoc_decide_part
       .load_pick_o(load_pick_o),
       .load_set_o(load_set_o),
       .load_ways_o(load_ways_o),
-      .out_busy_i(out_busy_i),
-      .out_done_i(out_done_i),
-      .out_load_done_i(out_load_done_i),
-      .out_set_i(out_set_i),
-      .out_ways_i(out_ways_i),
-      .out_keep_o(out_keep_o),
+      .load_seq_o(load_seq_o),
+      .align_seq_o(align_seq_o),
+      .out_count_i(out_count_i),
+      .out_ready_i(out_ready_i),
+      .out_held_i(out_held_i),
       .brec_push_o(brec_push_o),
       .brec_o(brec_o),
-      .lock_set_i(lock_set_i),
+      .lock_valid_o(lock_valid_o),
+      .lock_set_o(lock_set_o),
       .lock_ways_o(lock_ways_o),
-      .data_busy_o(data_busy_o),
-      .ev_miss_o(ev_miss_o)
+      .data_busy_o(data_busy_o)
   );
 
 endmodule

@@ -45,6 +45,8 @@ module nfe_uoc_part
     input logic inval_all_i,
 
     // micro-op cache lookup
+    input logic lookup_read_i,
+    input vaddr_t lookup_read_start_i,
     input logic lookup_valid_i,
     input ftq_idx_t lookup_ftq_idx_i,
     input vaddr_t lookup_start_i,
@@ -64,6 +66,7 @@ module nfe_uoc_part
     output logic align_dec_hit_o,
     output logic align_dec_skip_o,
     input logic align_dec_pop_i,
+    input logic align_dec_fix_i,
     input logic align_str_valid_i,
     input ftq_idx_t align_str_ftq_idx_i,
     input logic align_str_straddle_i,
@@ -133,6 +136,8 @@ module nfe_uoc_part
   assign u_inval_if.all = inval_all_i;
 
   // micro-op cache lookup
+  assign u_lookup_if.read = lookup_read_i;
+  assign u_lookup_if.read_start = lookup_read_start_i;
   assign u_lookup_if.valid = lookup_valid_i;
   assign u_lookup_if.ftq_idx = lookup_ftq_idx_i;
   assign u_lookup_if.start = lookup_start_i;
@@ -152,6 +157,7 @@ module nfe_uoc_part
   assign align_dec_hit_o = u_align_if.dec_hit;
   assign align_dec_skip_o = u_align_if.dec_skip;
   assign u_align_if.dec_pop = align_dec_pop_i;
+  assign u_align_if.dec_fix = align_dec_fix_i;
   assign u_align_if.str_valid = align_str_valid_i;
   assign u_align_if.str_ftq_idx = align_str_ftq_idx_i;
   assign u_align_if.str_straddle = align_str_straddle_i;

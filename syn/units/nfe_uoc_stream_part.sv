@@ -29,9 +29,7 @@ module nfe_uoc_stream_part
     input logic redirect_sfence_rs2_zero_i,
     input logic redirect_halted_i,
 
-    input logic keep_i,
-
-    // block taken from the decision this cycle
+    // hit decided in the cycle before
     input logic load_i,
     input ftq_idx_t load_idx_i,
     input vaddr_t load_start_i,
@@ -41,8 +39,12 @@ module nfe_uoc_stream_part
     input uoc_pick_t [BLOCK_UOPS-1:0] load_pick_i,
     input logic [1:0][SET_W-1:0] load_set_i,
     input logic [1:0][WAYS-1:0] load_ways_i,
+    input logic [HIT_SEQ_W-1:0] load_seq_i,
 
-    // macro outputs, held while a block is in this stage
+    // number of the next hit that align takes
+    input logic [HIT_SEQ_W-1:0] align_seq_i,
+
+    // macro outputs, held while a block waits here
     input uoc_line_t [1:0][WAYS-1:0] rdata_i,
 
     // streamed writes
@@ -56,11 +58,13 @@ module nfe_uoc_stream_part
     output ftq_idx_t stream_ftq_idx_o,
     output logic stream_block_end_o,
 
-    output logic busy_o,
-    output logic done_o,
-    output logic load_done_o,
-    output logic [1:0][SET_W-1:0] set_o,
-    output logic [1:0][WAYS-1:0] ways_o
+    // waiting hits and the macros they hold
+    output logic [STREAM_DEPTH_W:0] count_o,
+    output logic [1:0][WAYS-1:0] held_o,
+    output logic [STREAM_DEPTH-1:0] valid_o,
+    output ftq_idx_t [STREAM_DEPTH-1:0] idx_o,
+    output logic [STREAM_DEPTH-1:0][1:0][SET_W-1:0] set_o,
+    output logic [STREAM_DEPTH-1:0][1:0][WAYS-1:0] ways_o
 );
 
   nfe_redirect_if u_redirect_if ();
@@ -104,7 +108,6 @@ module nfe_uoc_stream_part
       .clk_i(clk_i),
       .rst_i(rst_i),
       .redirect(u_redirect_if.unit),
-      .keep_i(keep_i),
       .load_i(load_i),
       .load_idx_i(load_idx_i),
       .load_start_i(load_start_i),
@@ -114,11 +117,14 @@ module nfe_uoc_stream_part
       .load_pick_i(load_pick_i),
       .load_set_i(load_set_i),
       .load_ways_i(load_ways_i),
+      .load_seq_i(load_seq_i),
+      .align_seq_i(align_seq_i),
       .rdata_i(rdata_i),
       .stream(u_stream_if.producer),
-      .busy_o(busy_o),
-      .done_o(done_o),
-      .load_done_o(load_done_o),
+      .count_o(count_o),
+      .held_o(held_o),
+      .valid_o(valid_o),
+      .idx_o(idx_o),
       .set_o(set_o),
       .ways_o(ways_o)
   );
