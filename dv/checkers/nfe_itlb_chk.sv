@@ -63,27 +63,31 @@ module nfe_itlb_chk
     return priv == PRIV_M;
   endfunction
 
-  // the pmp decode follows the csr inputs one cycle later
+  // the pmp decode and privilege follow the csr inputs one cycle later
+  logic rst_q;
   logic [PMP_ENTRIES-1:0][7:0] pmpcfg_q;
   logic [PMP_ENTRIES-1:0][PMP_ADDR_W-1:0] pmpaddr_q;
+  logic [1:0] priv_q;
 
   always_ff @(posedge clk_i) begin
-    pmpcfg_q  <= pmpcfg_i;
+    rst_q <= rst_i;
+    pmpcfg_q <= pmpcfg_i;
     pmpaddr_q <= pmpaddr_i;
+    priv_q <= priv_i;
   end
 
   pmp_fetch :
   assert property (@(posedge clk_i) disable iff (rst_i || rst_q)
     fetch_pre_hit_i && !fetch_pre_fault_i |-> fetch_hit_i && fetch_ppn_i == fetch_pre_ppn_i &&
         (fetch_fault_i == !pmp_reference(
-      fetch_pre_ppn_i, priv_i, pmpcfg_q, pmpaddr_q
+      fetch_pre_ppn_i, priv_q, pmpcfg_q, pmpaddr_q
   )) && (!fetch_fault_i || fetch_cause_i == EXC_INSTR_ACCESS_FAULT));
 
   pmp_prefetch :
   assert property (@(posedge clk_i) disable iff (rst_i || rst_q)
     prefetch_pre_hit_i && !prefetch_pre_fault_i |-> prefetch_hit_i &&
         (prefetch_fault_i == !pmp_reference(
-      prefetch_pre_ppn_i, priv_i, pmpcfg_q, pmpaddr_q
+      prefetch_pre_ppn_i, priv_q, pmpcfg_q, pmpaddr_q
   )) && (!prefetch_fault_i || prefetch_cause_i == EXC_INSTR_ACCESS_FAULT));
 
   // a translation fault is reported ahead of the pmp
@@ -96,11 +100,9 @@ module nfe_itlb_chk
     fetch_pre_hit_i && !fetch_pre_fault_i && fetch_fault_i);
 
   // walk accepted and not yet answered
-  logic rst_q;
   logic outstanding_q;
 
   always_ff @(posedge clk_i) begin
-    rst_q <= rst_i;
     if (rst_i) begin
       outstanding_q <= 1'b0;
     end else if (req_valid_i && req_ready_i) begin

@@ -158,14 +158,13 @@ module nfe_icache
   logic [1:0] touch_valid;
   logic [1:0][IC_SET_W-1:0] touch_set;
   logic [1:0][IC_WAY_W-1:0] touch_way;
-  logic [1:0][LINE_W-1:0] probe_line;
+  line_t probe_line;
   logic [1:0] probe_present;
 
   assign install_set = install_line[IC_SET_W-1:0];
 
   nfe_icache_tags #(
-      .LINE_W(LINE_W),
-      .PROBES(2)
+      .LINE_W(LINE_W)
   ) u_tags (
       .clk_i(clk_i),
       .rst_i(rst_i),
@@ -231,11 +230,11 @@ module nfe_icache
   logic [OUT_CNT_W-1:0] out_count_q;
 
 
-  // take from the ftq
+  // take from the ftq, which advances only on a valid block, so f_take leaves out the late f_valid
   logic fetch_take;
 
-  assign fetch_take = ftq.f_valid && !stopped_q && !flush && !rst_i && !pend_full;
-  assign ftq.f_take = fetch_take;
+  assign ftq.f_take = !stopped_q && !rst_i && !pend_full;
+  assign fetch_take = ftq.f_valid && ftq.f_take && !flush;
 
   // launch of the data and tag reads and the translation; the tag stage resolves the block next
   logic launch_queued;
@@ -243,6 +242,7 @@ module nfe_icache
   ftq_idx_t launch_idx;
   vaddr_t launch_start;
   logic launch_wide;
+  logic launch_room;
   logic launch;
   logic [IC_SET_W-1:0] launch_set_half0;
   logic f2_done;
@@ -255,9 +255,9 @@ module nfe_icache
   assign launch_start = launch_queued ? launch_pend.start : ftq.f_start;
   assign launch_wide = launch_queued ? launch_pend.wide : wide_pending_q;
 
-  assign launch = (launch_queued || fetch_take) && !flush && !stopped_q &&
-      !miss_busy &&
+  assign launch_room = !stopped_q && !miss_busy &&
       ((out_count_q + OUT_CNT_W'(f2_valid_q)) < OUT_CNT_W'(OUT_DEPTH));
+  assign launch = (launch_queued || fetch_take) && !flush && launch_room;
 
   // a launch behind a block that has to be read again is dropped
   assign f2_next = launch && !(f2_valid_q && !f2_done) && !stop;
@@ -266,9 +266,9 @@ module nfe_icache
   assign launch_set = launch_start[11:6];
   assign launch_set_half0 = launch_start[5] ? launch_set + IC_SET_W'(1) : launch_set;
 
-  // a lost target never reaches the itlb, so it starts no walk
-  assign itlb_fetch.req = f2_next && !launch_wide;
+  // the match runs on the launch start; a lost target starts no walk
   assign itlb_fetch.vaddr = launch_start;
+  assign itlb_fetch.req = f2_valid_q && !f2_wide_q;
 
   // data and data parity, one macro per way and half; an install takes the macros of its way only
   logic [IC_WAYS-1:0] install_ways;
@@ -288,7 +288,8 @@ module nfe_icache
       assign write_data = install_data[half*HALF_W+:HALF_W];
       assign address = install_ways[way] ? install_set :
           ((half == 0) ? launch_set_half0 : launch_set);
-      assign enable = launch || install_ways[way];
+      // read whenever a launch may come, to keep the late take off the macro pins
+      assign enable = launch_room || install_ways[way];
 
       // even parity per 32-bit word
       always_comb begin
@@ -327,7 +328,8 @@ module nfe_icache
     end
   end
 
-  // tag stage registers
+  // tag stage registers, loaded in every cycle because only a launch sets f2_valid_q; an enable
+  // would put the late take of a bypassed block on every bit
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       f2_valid_q <= 1'b0;
@@ -340,23 +342,19 @@ module nfe_icache
       f2_installed_line_q <= '0;
     end else begin
       f2_valid_q <= f2_next;
-      if (launch) begin
-        f2_idx_q <= launch_idx;
-        f2_start_q <= launch_start;
-        f2_wide_q <= launch_wide;
-        f2_row_valid_q <= row_valid;
-        f2_blocked_q <= install_ways;
-        f2_installed_q <= install_write;
-        f2_installed_line_q <= install_line;
-      end
+      f2_idx_q <= launch_idx;
+      f2_start_q <= launch_start;
+      f2_wide_q <= launch_wide;
+      f2_row_valid_q <= row_valid;
+      f2_blocked_q <= install_ways;
+      f2_installed_q <= install_write;
+      f2_installed_line_q <= install_line;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (launch) begin
-      f2_row_tag_q <= row_tag;
-      f2_row_parity_q <= row_parity;
-    end
+    f2_row_tag_q <= row_tag;
+    f2_row_parity_q <= row_parity;
   end
 
   // tag compare against the registered translation

@@ -19,8 +19,8 @@ module nfe_icache_prefetch
 
     nfe_itlb_if.fetch itlb,
 
-    // tag probe of the two lines of the oldest block
-    output logic [1:0][LINE_W-1:0] probe_line_o,
+    // tag probe of the two lines of the oldest block, the second in the next set
+    output logic [LINE_W-1:0] probe_line_o,
     input logic [1:0] probe_present_i,
 
     // fill buffers
@@ -55,6 +55,7 @@ module nfe_icache_prefetch
   logic pf_cross;
   logic [AHEAD_W:0] pf_lines;
   logic room;
+  logic take;
   logic push;
   logic probe_done;
 
@@ -63,12 +64,14 @@ module nfe_icache_prefetch
   assign pf_lines = pf_cross ? (AHEAD_W + 1)'(2) : (AHEAD_W + 1)'(1);
   assign room = (ahead_lines_q + pf_lines) <= (AHEAD_W + 1)'(IC_PREFETCH_LINES);
 
-  // a block in translation holds a probe slot
-  assign pf_take_o = pf_valid_i && !probe_valid_q[PROBE_DEPTH-1] &&
-      !(xlate_valid_q && probe_valid_q[0] && !probe_done) && room && !stop_i && !flush_i && !rst_i;
+  // a block in translation holds a probe slot; the ftq takes only a valid block, so pf_take_o
+  // leaves out pf_valid_i and the redirect, which arrive late
+  assign pf_take_o = !probe_valid_q[PROBE_DEPTH-1] &&
+      !(xlate_valid_q && probe_valid_q[0] && !probe_done) && room && !stop_i && !rst_i;
+  assign take = pf_take_o && pf_valid_i && !flush_i;
 
   // a block the itlb cannot translate now, or whose page the pmp denies, is taken and not prefetched
-  assign itlb.req = pf_take_o;
+  assign itlb.req = take;
   assign itlb.vaddr = pf_start_i;
   assign push = xlate_valid_q && itlb.hit && !itlb.fault;
 
@@ -78,19 +81,21 @@ module nfe_icache_prefetch
       xlate_set_q   <= '0;
       xlate_cross_q <= 1'b0;
     end else begin
-      xlate_valid_q <= pf_take_o;
+      xlate_valid_q <= take;
       xlate_set_q   <= pf_start_i[11:6];
       xlate_cross_q <= pf_cross;
     end
   end
 
   // probe of the oldest block
+  logic [1:0][LINE_W-1:0] probe_line;
   logic [1:0] need;
   logic [1:0] covered;
   logic [1:0] missing;
 
-  assign probe_line_o[0] = probe_line_q[0];
-  assign probe_line_o[1] = probe_line_q[0] + LINE_W'(1);
+  assign probe_line[0] = probe_line_q[0];
+  assign probe_line[1] = probe_line_q[0] + LINE_W'(1);
+  assign probe_line_o = probe_line_q[0];
 
   always_comb begin
     need[0] = probe_valid_q[0];
@@ -98,10 +103,10 @@ module nfe_icache_prefetch
     for (int k = 0; k < 2; k++) begin
       covered[k] = probe_present_i[k];
       for (int d = 0; d < 2; d++) begin
-        if (demand_alloc_i[d] && demand_line_i[d] == probe_line_o[k]) covered[k] = 1'b1;
+        if (demand_alloc_i[d] && demand_line_i[d] == probe_line[k]) covered[k] = 1'b1;
       end
       for (int b = 0; b < IC_FILL_BUFS; b++) begin
-        if (fill_cover_i[b] && fill_line_i[b] == probe_line_o[k]) covered[k] = 1'b1;
+        if (fill_cover_i[b] && fill_line_i[b] == probe_line[k]) covered[k] = 1'b1;
       end
       missing[k] = need[k] && !covered[k];
     end
@@ -109,7 +114,7 @@ module nfe_icache_prefetch
 
   // one fill per cycle, demand misses first
   assign alloc_o = (|missing) && fill_free_any_i && !(|demand_alloc_i) && !flush_i;
-  assign alloc_line_o = missing[0] ? probe_line_o[0] : probe_line_o[1];
+  assign alloc_line_o = missing[0] ? probe_line[0] : probe_line[1];
   assign probe_done = probe_valid_q[0] && (!(|missing) || (alloc_o && !(&missing)));
 
   logic [PROBE_DEPTH-1:0] probe_valid_next;
@@ -156,7 +161,7 @@ module nfe_icache_prefetch
   logic [AHEAD_W:0] pop_lines;
 
   assign ahead_pop  = fetch_take_i && (ahead_blocks_q != '0);
-  assign ahead_push = pf_take_o && !(fetch_take_i && (ahead_blocks_q == '0));
+  assign ahead_push = take && !(fetch_take_i && (ahead_blocks_q == '0));
   assign pop_lines  = ahead_cross_q[0] ? (AHEAD_W + 1)'(2) : (AHEAD_W + 1)'(1);
 
   always_ff @(posedge clk_i) begin

@@ -1,8 +1,7 @@
 module nfe_icache_tags
   import nfe_pkg::*;
 #(
-    parameter int unsigned LINE_W = PA_W - 6,
-    parameter int unsigned PROBES = 2
+    parameter int unsigned LINE_W = PA_W - 6
 ) (
     input logic clk_i,
     input logic rst_i,
@@ -31,12 +30,20 @@ module nfe_icache_tags
     input logic [1:0][IC_SET_W-1:0] touch_set_i,
     input logic [1:0][IC_WAY_W-1:0] touch_way_i,
 
-    // prefetch probes
-    input logic [PROBES-1:0][LINE_W-1:0] probe_line_i,
-    output logic [PROBES-1:0] probe_present_o
+    // prefetch probe of a line and of the next set in the same page
+    input logic [LINE_W-1:0] probe_line_i,
+    output logic [1:0] probe_present_o
 );
 
   localparam int unsigned PLRU_W = IC_WAYS - 1;
+  localparam int unsigned PAIRS = IC_SETS / 2;
+  localparam int unsigned PAIR_W = IC_SET_W - 1;
+
+  typedef struct packed {
+    logic [IC_WAYS-1:0] valid;
+    logic [IC_WAYS-1:0][PPN_W-1:0] tag;
+    logic [IC_WAYS-1:0] parity;
+  } row_t;
 
   logic [IC_SETS-1:0][IC_WAYS-1:0] valid_q;
   logic [IC_SETS-1:0][IC_WAYS-1:0][PPN_W-1:0] tag_q;
@@ -78,25 +85,42 @@ module nfe_icache_tags
   endfunction
 
   // a way with a parity error holds no line
-  function automatic logic [IC_WAYS-1:0] good_hits(logic [IC_SET_W-1:0] set, logic [PPN_W-1:0] tag);
+  function automatic logic [IC_WAYS-1:0] good_hits(row_t row, logic [PPN_W-1:0] tag);
     logic [IC_WAYS-1:0] hits;
     for (int w = 0; w < IC_WAYS; w++) begin
-      hits[w] = valid_q[set][w] && (tag_q[set][w] == tag) && !(^{parity_q[set][w], tag_q[set][w]});
+      hits[w] = row.valid[w] && (row.tag[w] == tag) && !(^{row.parity[w], row.tag[w]});
     end
     return hits;
   endfunction
 
+  // rows split by the low set bit, so a set and the next one come from different halves
+  row_t [PAIRS-1:0] even_rows;
+  row_t [PAIRS-1:0] odd_rows;
+
+  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair
+    assign even_rows[pair] = '{valid_q[2*pair], tag_q[2*pair], parity_q[2*pair]};
+    assign odd_rows[pair] = '{valid_q[2*pair+1], tag_q[2*pair+1], parity_q[2*pair+1]};
+  end
+
+  // rows of a set and the next one, with one read per half
+  function automatic row_t [1:0] row_pair(logic [IC_SET_W-1:0] set);
+    row_t even;
+    row_t odd;
+    even = even_rows[set[IC_SET_W-1:1]+PAIR_W'(set[0])];
+    odd  = odd_rows[set[IC_SET_W-1:1]];
+    return set[0] ? {even, odd} : {odd, even};
+  endfunction
+
   // fetch rows
-  logic [IC_SET_W-1:0] read_set_next;
+  row_t [1:0] read_rows;
 
-  assign read_set_next = read_set_i + IC_SET_W'(1);
+  assign read_rows = row_pair(read_set_i);
 
-  assign read_valid_o[0] = valid_q[read_set_i];
-  assign read_tag_o[0] = tag_q[read_set_i];
-  assign read_parity_o[0] = parity_q[read_set_i];
-  assign read_valid_o[1] = valid_q[read_set_next];
-  assign read_tag_o[1] = tag_q[read_set_next];
-  assign read_parity_o[1] = parity_q[read_set_next];
+  for (genvar r = 0; r < 2; r++) begin : g_read
+    assign read_valid_o[r]  = read_rows[r].valid;
+    assign read_tag_o[r]    = read_rows[r].tag;
+    assign read_parity_o[r] = read_rows[r].parity;
+  end
 
   // install, free way first, else the plru victim
   logic [IC_SET_W-1:0] install_set;
@@ -106,7 +130,8 @@ module nfe_icache_tags
 
   assign install_set = install_line_i[IC_SET_W-1:0];
   assign install_tag = install_line_i[LINE_W-1:IC_SET_W];
-  assign install_present = |good_hits(install_set, install_tag);
+  assign install_present = |good_hits('{valid_q[install_set], tag_q[install_set], parity_q[install_set]},
+                                      install_tag);
   assign install_write_o = install_valid_i && !install_present && !fence_i;
   assign install_replace_o = install_write_o && !install_free[install_way_o];
 
@@ -164,12 +189,13 @@ module nfe_icache_tags
     end
   end
 
-  // prefetch probes
-  always_comb begin
-    for (int k = 0; k < PROBES; k++) begin
-      probe_present_o[k] =
-          |good_hits(probe_line_i[k][IC_SET_W-1:0], probe_line_i[k][LINE_W-1:IC_SET_W]);
-    end
+  // prefetch probes; the second is not used for the last set of a page
+  row_t [1:0] probe_rows;
+
+  assign probe_rows = row_pair(probe_line_i[IC_SET_W-1:0]);
+
+  for (genvar k = 0; k < 2; k++) begin : g_probe
+    assign probe_present_o[k] = |good_hits(probe_rows[k], probe_line_i[LINE_W-1:IC_SET_W]);
   end
 
 endmodule

@@ -143,7 +143,8 @@ module nfe_itlb
   answer_t prefetch_answer;
   answer_t fetch_answer_q;
   answer_t prefetch_answer_q;
-  logic fetch_req_q;
+  logic fetch_blind_q;
+  logic fetch_record_q;
   logic [VPN_W-1:0] fetch_vpn_q;
   logic record_match;
   logic [1:0] pmp_allow;
@@ -165,12 +166,14 @@ module nfe_itlb
   // a lookup beside an install may miss on the entry being written, so it starts no walk
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      fetch_req_q <= 1'b0;
+      fetch_blind_q <= 1'b1;
+      fetch_record_q <= 1'b0;
       fetch_answer_q <= '0;
       prefetch_answer_q <= '0;
       fetch_vpn_q <= '0;
     end else begin
-      fetch_req_q <= fetch_port.req && !redirect.valid && !walk_install;
+      fetch_blind_q <= redirect.valid || walk_install;
+      fetch_record_q <= record_match && !walk_record;
       fetch_answer_q <= fetch_answer;
       prefetch_answer_q <= prefetch_answer;
       fetch_vpn_q <= fetch_port.vaddr[38:12];
@@ -238,8 +241,9 @@ module nfe_itlb
   end
 
   // walk control
-  assign walk_start = (walk_q == WALK_IDLE) && fetch_req_q && !fetch_answer_q.hit &&
-      !redirect.valid;
+  // fetch_port.req comes with the answer, from a block that entered the tag stage
+  assign walk_start = (walk_q == WALK_IDLE) && fetch_port.req && !fetch_blind_q &&
+      !fetch_answer_q.hit && !redirect.valid;
   assign walk_resp = (walk_q == WALK_WAIT) && l2tlb.resp_valid;
   assign walk_fault = l2tlb.resp_page_fault || l2tlb.resp_access_fault;
   assign walk_install = walk_resp && !walk_fault && !walk_fenced_q && !sfence;
@@ -298,7 +302,7 @@ module nfe_itlb
       record_vpn_q   <= walk_vpn_q;
       record_asid_q  <= walk_asid_q;
       record_cause_q <= l2tlb.resp_access_fault ? EXC_INSTR_ACCESS_FAULT : EXC_INSTR_PAGE_FAULT;
-    end else if (fetch_port.req && record_match) begin
+    end else if (fetch_port.req && fetch_record_q) begin
       record_valid_q <= 1'b0;
     end
   end

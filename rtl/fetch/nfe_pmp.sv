@@ -24,14 +24,14 @@ module nfe_pmp
   // tor keeps the two bounds, napot keeps base and compare mask
   typedef struct packed {
     logic [1:0] mode;
-    logic lock;
-    logic exec;
+    logic grant;
     logic [PPN_W-1:0] low;
     logic [PPN_W-1:0] high;
   } region_t;
 
   region_t [PMP_ENTRIES-1:0] region_d;
   region_t [PMP_ENTRIES-1:0] region_q;
+  logic machine_q;
 
   // decode, one cycle behind the csr inputs
   always_comb begin
@@ -47,8 +47,7 @@ module nfe_pmp
       care = ~(napot ^ (napot + pmp_addr_t'(1)));
       below = (i == 0) ? '0 : addr_i[(i==0)?0 : i-1][PMP_ADDR_W-1:GRANULE_W];
 
-      region_d[i].lock = cfg_i[i][CFG_L];
-      region_d[i].exec = cfg_i[i][CFG_X];
+      region_d[i].grant = cfg_i[i][CFG_X] || ((priv_i == PRIV_M) && !cfg_i[i][CFG_L]);
       case (cfg_i[i][4:3])
         MODE_TOR: begin
           region_d[i].mode = MODE_TOR;
@@ -69,9 +68,15 @@ module nfe_pmp
     end
   end
 
+  // the privilege is registered beside the regions, so no input reaches allow_o
   always_ff @(posedge clk_i) begin
-    if (rst_i) region_q <= '0;
-    else region_q <= region_d;
+    if (rst_i) begin
+      region_q  <= '0;
+      machine_q <= 1'b0;
+    end else begin
+      region_q  <= region_d;
+      machine_q <= priv_i == PRIV_M;
+    end
   end
 
   // lowest matching entry decides; m mode obeys locked entries only
@@ -87,12 +92,12 @@ module nfe_pmp
           MODE_NAPOT: match[i] = (ppn_i[port] & region_q[i].high) == region_q[i].low;
           default: match[i] = 1'b0;
         endcase
-        grant[i] = region_q[i].exec || ((priv_i == PRIV_M) && !region_q[i].lock);
+        grant[i] = region_q[i].grant;
       end
       first = match & (~match + PMP_ENTRIES'(1));
     end
 
-    assign allow_o[port] = (|match) ? (|(first & grant)) : (priv_i == PRIV_M);
+    assign allow_o[port] = (|match) ? (|(first & grant)) : machine_q;
   end
 
 endmodule

@@ -1,7 +1,8 @@
 interface nfe_itlb_if;
   import nfe_pkg::*;
 
-  // lookup in the request cycle, answered with the pmp result in the next
+  // vaddr is looked up in its cycle and answered with the pmp result in the next, in which
+  // req is high when the answer is used and a miss may start a walk
   logic req;
   vaddr_t vaddr;
   logic hit;

@@ -118,11 +118,18 @@ module nfe_fetch_smoke_tb;
     u_ftq_rd_if.pred.end_off = ring_end[u_ftq_rd_if.idx];
   end
 
+  // like the ftq, a take counts only with a valid block and no redirect
+  logic fetch_adv;
+  logic prefetch_adv;
+
+  assign fetch_adv = u_ftq_fetch_if.f_take && u_ftq_fetch_if.f_valid && !u_redirect_if.valid;
+  assign prefetch_adv = u_ftq_fetch_if.pf_take && u_ftq_fetch_if.pf_valid && !u_redirect_if.valid;
+
   always @(posedge clk_i) begin
-    if (u_ftq_fetch_if.f_take) fetched <= fetched + 1;
+    if (fetch_adv) fetched <= fetched + 1;
     if (u_redirect_if.valid) prefetched <= fetched;
-    else if (u_ftq_fetch_if.pf_take) prefetched <= prefetched + 1;
-    else if (u_ftq_fetch_if.f_take && prefetched <= fetched) prefetched <= fetched + 1;
+    else if (prefetch_adv) prefetched <= prefetched + 1;
+    else if (fetch_adv && prefetched <= fetched) prefetched <= fetched + 1;
   end
 
   // expected blocks in order
