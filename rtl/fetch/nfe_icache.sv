@@ -391,29 +391,24 @@ module nfe_icache
     end
   end
 
-  // the final end decides whether the tail in the next line is needed
-  assign f2_cross = f2_start_q[5] && (f2_set != '1) &&
-      (({1'b0, f2_start_q[5:1]} + 6'(ftq_rd.pred.end_off)) >= 6'd32);
+  // The final end reaches the tag stage late, through the s1 bypass of the ftq read port. The
+  // stage is therefore resolved for a block that stays in its line and for one that crosses,
+  // and f2_cross picks one answer at the end.
+  logic f2_may_cross;
 
-  // data parity of the halves that the block reads, per way ahead of the way select
-  logic [1:0] f2_data_bad;
+  assign f2_may_cross = f2_start_q[5] && (f2_set != '1);
+  assign f2_cross = f2_may_cross && (({1'b0, f2_start_q[5:1]} + 6'(ftq_rd.pred.end_off)) >= 6'd32);
 
-  always_comb begin
-    logic first_bad;
-    logic second_bad;
-    first_bad  = 1'b0;
-    second_bad = 1'b0;
-    for (int w = 0; w < IC_WAYS; w++) begin
-      if (f2_hits[0][w] && read_error[w][f2_start_q[5]]) first_bad = 1'b1;
-      if (f2_start_q[5]) begin
-        if (f2_cross && f2_hits[1][w] && read_error[w][0]) second_bad = 1'b1;
-      end else begin
-        if (f2_hits[0][w] && read_error[w][1]) second_bad = 1'b1;
-      end
-    end
-    f2_data_bad[0] = first_bad || (!f2_start_q[5] && second_bad);
-    f2_data_bad[1] = f2_start_q[5] && second_bad;
-  end
+  typedef struct packed {
+    logic done;
+    logic [1:0] miss;
+    logic drop;
+    logic drop_next;
+    logic [IC_WAYS-1:0] drop_ways;
+    logic fault;
+    logic [CAUSE_W-1:0] cause;
+    logic [OFF_W-1:0] fault_off;
+  } f2_result_t;
 
   // error responses and lines installed beside the launch
   logic [1:0] f2_error_line;
@@ -425,80 +420,116 @@ module nfe_icache
     end
   end
 
+  f2_result_t [1:0] f2_result;
+  logic [1:0][1:0] f2_result_data_bad;
+  logic [1:0][1:0][IC_WAYS-1:0] f2_result_tag_error;
+
+  for (genvar crossing = 0; crossing < 2; crossing++) begin : g_result
+    logic two_lines;
+
+    assign two_lines = (crossing == 1) && f2_may_cross;
+
+    // data parity of the halves that the block reads, per way ahead of the way select
+    always_comb begin
+      logic first_bad;
+      logic second_bad;
+      first_bad  = 1'b0;
+      second_bad = 1'b0;
+      for (int w = 0; w < IC_WAYS; w++) begin
+        if (f2_hits[0][w] && read_error[w][f2_start_q[5]]) first_bad = 1'b1;
+        if (f2_start_q[5]) begin
+          if (two_lines && f2_hits[1][w] && read_error[w][0]) second_bad = 1'b1;
+        end else begin
+          if (f2_hits[0][w] && read_error[w][1]) second_bad = 1'b1;
+        end
+      end
+      f2_result_data_bad[crossing][0] = first_bad || (!f2_start_q[5] && second_bad);
+      f2_result_data_bad[crossing][1] = f2_start_q[5] && second_bad;
+    end
+
+    assign f2_result_tag_error[crossing][0] = f2_tag_bad[0];
+    assign f2_result_tag_error[crossing][1] = two_lines ? f2_tag_bad[1] : '0;
+
+    always_comb begin
+      f2_result_t outcome;
+      outcome.done = 1'b0;
+      outcome.miss = '0;
+      outcome.drop = 1'b0;
+      outcome.drop_next = 1'b0;
+      outcome.drop_ways = lowest(f2_result_tag_error[crossing][0]);
+      outcome.fault = 1'b0;
+      outcome.cause = EXC_INSTR_ACCESS_FAULT;
+      outcome.fault_off = '0;
+      if (!f2_valid_q) begin
+        outcome.done = 1'b0;
+      end else if (f2_wide_q) begin
+        outcome.done  = 1'b1;
+        outcome.fault = 1'b1;
+        outcome.cause = translate ? EXC_INSTR_PAGE_FAULT : EXC_INSTR_ACCESS_FAULT;
+      end else if (itlb_fetch.hit && itlb_fetch.fault) begin
+        outcome.done  = 1'b1;
+        outcome.fault = 1'b1;
+        outcome.cause = itlb_fetch.cause;
+      end else if (!itlb_fetch.hit) begin
+        outcome.done = 1'b0;
+      end else if (|f2_result_tag_error[crossing]) begin
+        // one way per cycle leaves, and the block is read again
+        outcome.drop = 1'b1;
+        if (!(|f2_result_tag_error[crossing][0])) begin
+          outcome.drop_next = 1'b1;
+          outcome.drop_ways = lowest(f2_result_tag_error[crossing][1]);
+        end
+      end else if (f2_blocked_hit[0] || (two_lines && f2_blocked_hit[1])) begin
+        outcome.done = 1'b0;
+      end else if (!f2_hit[0]) begin
+        if (f2_error_line[0]) begin
+          outcome.done  = 1'b1;
+          outcome.fault = 1'b1;
+        end else if (!f2_installed_line[0]) begin
+          outcome.miss[0] = 1'b1;
+          outcome.miss[1] = two_lines && !f2_hit[1] && !f2_error_line[1] && !f2_installed_line[1];
+        end
+      end else if (two_lines && !f2_hit[1]) begin
+        if (f2_error_line[1]) begin
+          outcome.done = 1'b1;
+          outcome.fault = 1'b1;
+          outcome.fault_off = OFF_W'(6'd32 - {1'b0, f2_start_q[5:1]});
+        end else if (!f2_installed_line[1]) begin
+          outcome.miss[1] = 1'b1;
+        end
+      end else if (|f2_result_data_bad[crossing]) begin
+        // the line leaves and is fetched again, unless the invalidation port is taken
+        outcome.drop = 1'b1;
+        outcome.drop_ways = f2_hits[0];
+        if (!f2_result_data_bad[crossing][0]) begin
+          outcome.drop_next = 1'b1;
+          outcome.drop_ways = f2_hits[1];
+        end
+        outcome.miss = f2_result_data_bad[crossing] & {2{!fence_i && !install_replace}};
+        if (f2_result_data_bad[crossing][0]) outcome.miss[1] = 1'b0;
+      end else begin
+        outcome.done = 1'b1;
+      end
+      f2_result[crossing] = outcome;
+    end
+  end
+
   // outcome of the tag stage
   logic [1:0] f2_miss;
   logic drop_request;
   logic f2_fault;
   logic [CAUSE_W-1:0] f2_cause;
   logic [OFF_W-1:0] f2_fault_off;
-  logic [1:0][IC_WAYS-1:0] f2_tag_error;
   logic [IC_WAYS-1:0] drop_ways;
 
-  always_comb begin
-    f2_tag_error[0] = f2_tag_bad[0];
-    f2_tag_error[1] = f2_cross ? f2_tag_bad[1] : '0;
-  end
-
-  always_comb begin
-    f2_done = 1'b0;
-    f2_miss = '0;
-    drop_request = 1'b0;
-    drop_set = f2_set;
-    drop_ways = lowest(f2_tag_error[0]);
-    f2_fault = 1'b0;
-    f2_cause = EXC_INSTR_ACCESS_FAULT;
-    f2_fault_off = '0;
-    if (!f2_valid_q) begin
-      f2_done = 1'b0;
-    end else if (f2_wide_q) begin
-      f2_done  = 1'b1;
-      f2_fault = 1'b1;
-      f2_cause = translate ? EXC_INSTR_PAGE_FAULT : EXC_INSTR_ACCESS_FAULT;
-    end else if (itlb_fetch.hit && itlb_fetch.fault) begin
-      f2_done  = 1'b1;
-      f2_fault = 1'b1;
-      f2_cause = itlb_fetch.cause;
-    end else if (!itlb_fetch.hit) begin
-      f2_done = 1'b0;
-    end else if (|f2_tag_error) begin
-      // one way per cycle leaves, and the block is read again
-      drop_request = 1'b1;
-      if (!(|f2_tag_error[0])) begin
-        drop_set  = f2_set_next;
-        drop_ways = lowest(f2_tag_error[1]);
-      end
-    end else if (f2_blocked_hit[0] || (f2_cross && f2_blocked_hit[1])) begin
-      f2_done = 1'b0;
-    end else if (!f2_hit[0]) begin
-      if (f2_error_line[0]) begin
-        f2_done  = 1'b1;
-        f2_fault = 1'b1;
-      end else if (!f2_installed_line[0]) begin
-        f2_miss[0] = 1'b1;
-        f2_miss[1] = f2_cross && !f2_hit[1] && !f2_error_line[1] && !f2_installed_line[1];
-      end
-    end else if (f2_cross && !f2_hit[1]) begin
-      if (f2_error_line[1]) begin
-        f2_done = 1'b1;
-        f2_fault = 1'b1;
-        f2_fault_off = OFF_W'(6'd32 - {1'b0, f2_start_q[5:1]});
-      end else if (!f2_installed_line[1]) begin
-        f2_miss[1] = 1'b1;
-      end
-    end else if (|f2_data_bad) begin
-      // the line leaves and is fetched again, unless the invalidation port is taken
-      drop_request = 1'b1;
-      drop_ways = f2_hits[0];
-      if (!f2_data_bad[0]) begin
-        drop_set  = f2_set_next;
-        drop_ways = f2_hits[1];
-      end
-      f2_miss = f2_data_bad & {2{!fence_i && !install_replace}};
-      if (f2_data_bad[0]) f2_miss[1] = 1'b0;
-    end else begin
-      f2_done = 1'b1;
-    end
-  end
+  assign f2_done = f2_result[f2_cross].done;
+  assign f2_miss = f2_result[f2_cross].miss;
+  assign drop_request = f2_result[f2_cross].drop;
+  assign drop_set = f2_result[f2_cross].drop_next ? f2_set_next : f2_set;
+  assign drop_ways = f2_result[f2_cross].drop_ways;
+  assign f2_fault = f2_result[f2_cross].fault;
+  assign f2_cause = f2_result[f2_cross].cause;
+  assign f2_fault_off = f2_result[f2_cross].fault_off;
 
   assign drop_valid = drop_request && !fence_i && !install_replace;
   assign drop_way   = way_index(drop_ways);
