@@ -71,7 +71,7 @@ module nfe_icache_prefetch
   assign take = pf_take_o && pf_valid_i && !flush_i;
 
   // a block the itlb cannot translate now, or whose page the pmp denies, is taken and not prefetched
-  assign itlb.req = take;
+  assign itlb.req = xlate_valid_q;
   assign itlb.vaddr = pf_start_i;
   assign push = xlate_valid_q && itlb.hit && !itlb.fault;
 
