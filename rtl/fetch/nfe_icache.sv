@@ -575,7 +575,7 @@ module nfe_icache
 
   // replacement state follows the lines that a block reads
   assign touch_valid[0] = out_push && !f2_fault;
-  assign touch_valid[1] = out_push && !f2_fault && f2_cross;
+  assign touch_valid[1] = f2_cross && f2_result[1].done && !f2_result[1].fault && !flush;
   assign touch_set[0] = f2_set;
   assign touch_set[1] = f2_set_next;
   assign touch_way[0] = f2_way[0];

@@ -163,30 +163,34 @@ module nfe_icache_tags
     end
   end
 
-  // one new row value per port, written with a decoded enable; an install wins a shared row
-  logic [2:0] port_valid;
-  logic [2:0][IC_SET_W-1:0] port_set;
-  logic [2:0][PLRU_W-1:0] port_bits;
+  // An install wins a row that a touch shares. The two touches, which arrive late from the tag
+  // stage, never share a row, so each selects the new value of its row at the last step.
+  logic [PLRU_W-1:0] install_bits;
+  logic [1:0][PLRU_W-1:0] touch_bits;
+  logic [IC_SETS-1:0][PLRU_W-1:0] plru_d;
+
+  assign install_bits = plru_touch(plru_q[install_set], install_way_o);
+
+  for (genvar k = 0; k < 2; k++) begin : g_touch
+    assign touch_bits[k] = plru_touch(plru_q[touch_set_i[k]], touch_way_i[k]);
+  end
 
   always_comb begin
-    port_valid[0] = install_write_o;
-    port_set[0]   = install_set;
-    port_bits[0]  = plru_touch(plru_q[install_set], install_way_o);
-    for (int k = 0; k < 2; k++) begin
-      port_valid[k+1] = touch_valid_i[k];
-      port_set[k+1]   = touch_set_i[k];
-      port_bits[k+1]  = plru_touch(plru_q[touch_set_i[k]], touch_way_i[k]);
+    for (int set = 0; set < IC_SETS; set++) begin
+      logic install_here;
+      install_here = install_write_o && (install_set == IC_SET_W'(set));
+      plru_d[set] = install_here ? install_bits : plru_q[set];
+      for (int k = 0; k < 2; k++) begin
+        if (touch_valid_i[k] && (touch_set_i[k] == IC_SET_W'(set)) && !install_here) begin
+          plru_d[set] = touch_bits[k];
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rst_i) begin
-      plru_q <= '0;
-    end else begin
-      for (int k = 2; k >= 0; k--) begin
-        if (port_valid[k]) plru_q[port_set[k]] <= port_bits[k];
-      end
-    end
+    if (rst_i) plru_q <= '0;
+    else plru_q <= plru_d;
   end
 
   // prefetch probes; the second is not used for the last set of a page
