@@ -263,7 +263,10 @@ training     one committed entry per cycle          an entry is freed once train
 ============ ====================================== =======================================
 
 The fetch side can take a block in the cycle s0 writes it, through a bypass.
-Only the first fetch stage uses the start alone. Every later stage reads the
+The fetch and prefetch pointers advance only in a cycle in which the FTQ shows
+a valid block and the fetch side raises its take. The fetch side therefore
+raises a take without waiting for the valid bit, which depends on the s1
+override. Only the first fetch stage uses the start alone. Every later stage reads the
 final end and target from the FTQ, so an override that changes a block already
 in fetch is applied in flight.
 
@@ -284,21 +287,29 @@ Translation and the I-cache
 ---------------------------
 
 ``nfe_itlb`` has 32 fully associative entries for 4 KiB, 2 MiB and 1 GiB pages
-with ASID and global bit. The fetch port and the prefetch port look up in the
-cycle of the request, and the match is registered. In the next cycle the PMP
+with ASID and global bit. The fetch port and the prefetch port look up the
+address they present in every cycle, and the match is registered. A port
+raises its request in the next cycle, beside the answer, when its block uses
+that answer, and only a fetch-port request that misses starts a walk. In the
+cycle of the answer the PMP
 check (``nfe_pmp``) runs on the registered physical page and its result joins
 the answer, so the CAM match and the 16 range compares sit in different
 cycles. ``nfe_pmp`` decodes ``pmpcfg_i`` and ``pmpaddr_i`` into registered
-per-entry bounds (TOR) or base and mask (NAPOT), one cycle behind the inputs.
-That is safe because every PMP write arrives with a context-change redirect,
-which flushes every block in flight. Only the fetch port sends misses to the L2
+per-entry bounds (TOR) or base and mask (NAPOT), one cycle behind the inputs,
+and registers beside them whether each entry allows the fetch at the current
+privilege and whether that privilege is M, so no input reaches the answer in
+the same cycle. That is safe because every PMP write and every privilege change arrive with
+a redirect, which flushes every block in flight. Only the fetch port sends misses to the L2
 TLB, one at a time, from the registered answer. A lookup in the cycle of an
 install starts no walk, because it cannot see the entry being written. A walk
 outstanding at an SFENCE.VMA is not installed.
 
 ``nfe_icache`` is 32 KiB, 8-way, with 64 sets of 64-byte lines, virtually
 indexed by address bits 11 to 6 and physically tagged. Tags and valid bits are
-in flops, so FENCE.I clears every valid bit in one cycle. Data sits in one-port
+in flops, so FENCE.I clears every valid bit in one cycle. The rows are read
+as two halves of even and odd sets, so the rows of a set and of the next one,
+which the launch and the prefetch probe both need, take one 32-way read of
+each half. Data sits in one-port
 macros, one per way and 32-byte half, beside a flop array of their 8 parity
 bits. Eight fill buffers read lines as AXI4
 bursts of four 128-bit beats with the buffer index as ID. Buffers waiting to send
@@ -311,12 +322,20 @@ micro-op cache to keep inclusion.
 
 A block takes two cycles in the I-cache. In the launch cycle the data macros
 are read, the tag rows of the block's set and the next set are read from the
-flops (``nfe_icache_tags``) and registered, and the ITLB translates. A fill
+flops (``nfe_icache_tags``) and registered, and the ITLB translates. The take
+of a bypassed block waits for the s1 override and arrives late, so it sets
+only the valid bit of the tag stage. The other registers of the stage are
+loaded in every cycle, and the data macros are read in every cycle in which a
+launch can take place. A fill
 install writes only the macros of its way, so the launch goes on and that way
 is masked in the registered rows. In the tag stage the registered rows are
 compared with the registered physical page, the parity of every valid tag in
 the rows the block uses and of the halves it reads is checked per way ahead of
-the way select, and the block is rotated to its first parcel. A block whose
+the way select, and the block is rotated to its first parcel. Whether the
+block reads the next line depends on its final end, which arrives late
+through the s1 bypass of the FTQ read port. The stage is therefore resolved
+both for a block that stays in its line and for one that crosses, and the end
+selects one outcome at the last step. A block whose
 tag hits a masked way, or whose line was installed beside its launch, reads
 again in the next cycle without a miss. A parity error invalidates one way per
 cycle through the same report port as replacement, and the block reads again
@@ -804,3 +823,42 @@ output port, and 60% (1,500 ps) in the unit that receives it, from the input
 port to a flop or macro pin, so no unit has a combinational path from an input
 port to an output port. An exception is listed with its path and both budgets
 in ``syn/units/<module>.sdc``, which sets the delays of its ports.
+
+The fetch side has the exceptions below, with the time in ps that each unit
+on the path may take. A path of a bypass from s0 or s1 into the fetch side
+takes its whole budget within one cycle.
+
+=============================================== ======================== ===========================
+path                                            driving units            receiving unit
+=============================================== ======================== ===========================
+final end of a block from the BTB read in s1,   ``nfe_bpu`` and          ``nfe_icache`` 900, to the
+through the s1 rewrite bypass of the FTQ read   ``nfe_ftq`` 1,600        flops of the tag stage
+port (``ftq_rd.pred``) into the tag stage                                outcome
+start of the block that s0 writes, through the  ``nfe_ftq`` 600,         ``nfe_itlb`` 1,700, to the
+fetch bypass (``ftq.f_start``) and the launch   ``nfe_icache`` 200       registered answer
+start (``itlb_fetch.vaddr``) to the ITLB match
+start of a block through the prefetch bypass    ``nfe_ftq`` 600,         ``nfe_itlb`` 1,700
+(``ftq.pf_start``) to ``itlb_prefetch.vaddr``   ``nfe_icache`` 200
+start and s0 prediction of a block through the  ``nfe_bpu`` and          ``nfe_ftq`` 1,100, to the
+prefetch bypass, whose line count the take     ``nfe_ftq`` 1,000,       prefetch pointer
+needs (``ftq.pf_take``)                         ``nfe_icache`` 400
+redirect register of ``nfe_ctrl`` to            ``nfe_ctrl`` 200,        1,500
+``blk.valid``, to the FENCE.I report            ``nfe_icache`` 800
+(``inval``) and through the prefetch's fill
+allocation to ``ftq.pf_take``
+ITLB answer through the tag compare and parity  ``nfe_itlb`` 1,000,      ``nfe_uoc`` 550
+check to the parity drop report (``inval``)     ``nfe_icache`` 950
+and to the micro-op cache lookup
+(``uoc_lookup``)
+fill install through the presence check and     ``nfe_icache`` 1,950     ``nfe_uoc`` 550
+the victim choice to the replacement report
+(``inval``)
+final end and CSR inputs to the micro-op cache  ``nfe_bpu`` and          ``nfe_uoc`` 550
+lookup (``uoc_lookup``)                         ``nfe_ftq`` 1,600,
+                                                ``nfe_icache`` 350
+=============================================== ======================== ===========================
+
+The reports go to the micro-op cache in the cycle of the tag compare and of the
+install, as inclusion requires, and the micro-op cache lookup sits in the tag
+stage, which is why the last three paths cross the I-cache. The ITLB has no
+exception of its own beyond the bypassed addresses, which arrive at 800 ps.

@@ -262,6 +262,9 @@ id  status     reason
 41  killed     line gone after the micro-op data read in the lookup cycle, which
                derives the second window's bank from the first in
                ``nfe_uoc_decide``
+52  killed     line gone when the tag stage of ``nfe_icache`` came to be resolved
+               for both line-crossing answers, which turned ``f2_data_bad`` into
+               ``f2_result_data_bad[crossing]``
 69  drawn      does not build, because ``drop_or_term`` removed
                ``| meta_i[window][way]`` and left its member select ``.bkind[p]``
                behind
@@ -279,7 +282,8 @@ Rows 7, 16 and 41 were killed before their lines went, and row 38 was never
 run. Their logic is still in the design (``starts[0] = !tail_first;`` and the
 ``load_group`` assignment of ``nfe_align.sv``, the chain-start OR of
 ``nfe_uoc_build.sv`` and ``bank_window[1]`` of ``nfe_uoc_decide.sv``), and no
-row covers those lines now. The operator ``drop_or_term`` can produce the same
+row covers those lines now. Row 52 was killed too, and row 131 covers the
+data-parity drop of the next line that its line selected. The operator ``drop_or_term`` can produce the same
 build error again on a later draw.
 
 The line numbers of the other rows have been followed through every change of

@@ -532,7 +532,7 @@ module nfe_icache
   assign f2_fault_off = f2_result[f2_cross].fault_off;
 
   assign drop_valid = drop_request && !fence_i && !install_replace;
-  assign drop_way   = way_index(drop_ways);
+  assign drop_way = way_index(drop_ways);
 
   // way select and alignment of the block to its first parcel
   logic [HALF_W-1:0] half_first;

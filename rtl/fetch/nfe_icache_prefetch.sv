@@ -95,7 +95,7 @@ module nfe_icache_prefetch
 
   assign probe_line[0] = probe_line_q[0];
   assign probe_line[1] = probe_line_q[0] + LINE_W'(1);
-  assign probe_line_o = probe_line_q[0];
+  assign probe_line_o  = probe_line_q[0];
 
   always_comb begin
     need[0] = probe_valid_q[0];

@@ -99,7 +99,7 @@ module nfe_icache_tags
 
   for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair
     assign even_rows[pair] = '{valid_q[2*pair], tag_q[2*pair], parity_q[2*pair]};
-    assign odd_rows[pair] = '{valid_q[2*pair+1], tag_q[2*pair+1], parity_q[2*pair+1]};
+    assign odd_rows[pair]  = '{valid_q[2*pair+1], tag_q[2*pair+1], parity_q[2*pair+1]};
   end
 
   // rows of a set and the next one, with one read per half
@@ -130,8 +130,9 @@ module nfe_icache_tags
 
   assign install_set = install_line_i[IC_SET_W-1:0];
   assign install_tag = install_line_i[LINE_W-1:IC_SET_W];
-  assign install_present = |good_hits('{valid_q[install_set], tag_q[install_set], parity_q[install_set]},
-                                      install_tag);
+  assign install_present = |good_hits(
+      '{valid_q[install_set], tag_q[install_set], parity_q[install_set]}, install_tag
+  );
   assign install_write_o = install_valid_i && !install_present && !fence_i;
   assign install_replace_o = install_write_o && !install_free[install_way_o];
 
@@ -179,7 +180,7 @@ module nfe_icache_tags
     for (int set = 0; set < IC_SETS; set++) begin
       logic install_here;
       install_here = install_write_o && (install_set == IC_SET_W'(set));
-      plru_d[set] = install_here ? install_bits : plru_q[set];
+      plru_d[set]  = install_here ? install_bits : plru_q[set];
       for (int k = 0; k < 2; k++) begin
         if (touch_valid_i[k] && (touch_set_i[k] == IC_SET_W'(set)) && !install_here) begin
           plru_d[set] = touch_bits[k];
