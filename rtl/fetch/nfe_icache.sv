@@ -188,23 +188,12 @@ module nfe_icache
       .probe_present_o(probe_present)
   );
 
-  // line replacement, parity drops and fence.i go to the micro-op cache in the same cycle
-  always_comb begin
-    inval.valid = 1'b0;
-    inval.all   = 1'b0;
-    inval.set   = install_set;
-    inval.way   = install_way;
-    if (fence_i) begin
-      inval.valid = 1'b1;
-      inval.all   = 1'b1;
-    end else if (install_replace) begin
-      inval.valid = 1'b1;
-    end else if (drop_valid) begin
-      inval.valid = 1'b1;
-      inval.set   = drop_set;
-      inval.way   = drop_way;
-    end
-  end
+  // line replacement, parity drops and fence.i go to the micro-op cache in the same cycle; set
+  // and way count only without fence.i, so the late drop does not select them
+  assign inval.valid = fence_i || install_replace || drop_valid;
+  assign inval.all   = fence_i;
+  assign inval.set   = install_replace ? install_set : drop_set;
+  assign inval.way   = install_replace ? install_way : drop_way;
 
   // blocks taken from the ftq and not yet handed on
   pend_t [1:0] pend_peek;
@@ -405,6 +394,7 @@ module nfe_icache
     logic drop;
     logic drop_next;
     logic [IC_WAYS-1:0] drop_ways;
+    logic [IC_WAY_W-1:0] drop_way;
     logic fault;
     logic [CAUSE_W-1:0] cause;
     logic [OFF_W-1:0] fault_off;
@@ -510,6 +500,7 @@ module nfe_icache
       end else begin
         outcome.done = 1'b1;
       end
+      outcome.drop_way = way_index(outcome.drop_ways);
       f2_result[crossing] = outcome;
     end
   end
@@ -520,19 +511,17 @@ module nfe_icache
   logic f2_fault;
   logic [CAUSE_W-1:0] f2_cause;
   logic [OFF_W-1:0] f2_fault_off;
-  logic [IC_WAYS-1:0] drop_ways;
 
   assign f2_done = f2_result[f2_cross].done;
   assign f2_miss = f2_result[f2_cross].miss;
   assign drop_request = f2_result[f2_cross].drop;
   assign drop_set = f2_result[f2_cross].drop_next ? f2_set_next : f2_set;
-  assign drop_ways = f2_result[f2_cross].drop_ways;
   assign f2_fault = f2_result[f2_cross].fault;
   assign f2_cause = f2_result[f2_cross].cause;
   assign f2_fault_off = f2_result[f2_cross].fault_off;
 
   assign drop_valid = drop_request && !fence_i && !install_replace;
-  assign drop_way = way_index(drop_ways);
+  assign drop_way = f2_result[f2_cross].drop_way;
 
   // way select and alignment of the block to its first parcel
   logic [HALF_W-1:0] half_first;
@@ -574,7 +563,8 @@ module nfe_icache
   assign stop = out_push && f2_fault;
 
   // replacement state follows the lines that a block reads
-  assign touch_valid[0] = out_push && !f2_fault;
+  assign touch_valid[0] = (f2_cross ? (f2_result[1].done && !f2_result[1].fault) :
+                                      (f2_result[0].done && !f2_result[0].fault)) && !flush;
   assign touch_valid[1] = f2_cross && f2_result[1].done && !f2_result[1].fault && !flush;
   assign touch_set[0] = f2_set;
   assign touch_set[1] = f2_set_next;
