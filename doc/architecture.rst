@@ -266,9 +266,9 @@ The fetch side can take a block in the cycle s0 writes it, through a bypass.
 The fetch and prefetch pointers advance only in a cycle in which the FTQ shows
 a valid block and the fetch side raises its take. The fetch side therefore
 raises a take without waiting for the valid bit, which depends on the s1
-override. Only the first fetch stage uses the start alone. Every later stage reads the
-final end and target from the FTQ, so an override that changes a block already
-in fetch is applied in flight.
+override. Only the first fetch stage uses the start alone. Every later stage
+reads the final end and target from the FTQ, so an override that changes a
+block already in fetch is applied in flight.
 
 Redirects
 ---------
@@ -288,62 +288,58 @@ Translation and the I-cache
 
 ``nfe_itlb`` has 32 fully associative entries for 4 KiB, 2 MiB and 1 GiB pages
 with ASID and global bit. The fetch port and the prefetch port look up the
-address they present in every cycle, and the match is registered. A port
-raises its request in the next cycle, beside the answer, when its block uses
-that answer, and only a fetch-port request that misses starts a walk. In the
-cycle of the answer the PMP
-check (``nfe_pmp``) runs on the registered physical page and its result joins
-the answer, so the CAM match and the 16 range compares sit in different
-cycles. ``nfe_pmp`` decodes ``pmpcfg_i`` and ``pmpaddr_i`` into registered
-per-entry bounds (TOR) or base and mask (NAPOT), one cycle behind the inputs,
-and registers beside them whether each entry allows the fetch at the current
-privilege and whether that privilege is M, so no input reaches the answer in
-the same cycle. That is safe because every PMP write and every privilege change arrive with
-a redirect, which flushes every block in flight. Only the fetch port sends misses to the L2
-TLB, one at a time, from the registered answer. A lookup in the cycle of an
-install starts no walk, because it cannot see the entry being written. A walk
-outstanding at an SFENCE.VMA is not installed.
+address they present in every cycle, and the match is registered. A port raises
+its request in the next cycle, beside the answer, when its block uses that
+answer, and only a fetch-port request that misses starts a walk. In the cycle
+of the answer the PMP check (``nfe_pmp``) runs on the registered physical page
+and its result joins the answer, so the CAM match and the 16 range compares sit
+in different cycles. ``nfe_pmp`` decodes ``pmpcfg_i`` and ``pmpaddr_i`` into
+registered per-entry bounds (TOR) or base and mask (NAPOT), one cycle behind
+the inputs, and registers beside them whether each entry allows the fetch at
+the current privilege and whether that privilege is M, so no input reaches the
+answer in the same cycle. That is safe because every PMP write and every
+privilege change arrive with a redirect, which flushes every block in flight.
+Only the fetch port sends misses to the L2 TLB, one at a time, from the
+registered answer. A lookup in the cycle of an install starts no walk, because
+it cannot see the entry being written. A walk outstanding at an SFENCE.VMA is
+not installed.
 
 ``nfe_icache`` is 32 KiB, 8-way, with 64 sets of 64-byte lines, virtually
 indexed by address bits 11 to 6 and physically tagged. Tags and valid bits are
-in flops, so FENCE.I clears every valid bit in one cycle. The rows are read
-as two halves of even and odd sets, so the rows of a set and of the next one,
-which the launch and the prefetch probe both need, take one 32-way read of
-each half. Data sits in one-port
-macros, one per way and 32-byte half, beside a flop array of their 8 parity
-bits. Eight fill buffers read lines as AXI4
-bursts of four 128-bit beats with the buffer index as ID. Buffers waiting to send
-their read address take turns through a round-robin arbiter (``nfe_arb_rr``),
-and blocks taken from the FTQ wait for the tag stage in a small FIFO
-(``nfe_fifo``). The fetch-directed
-prefetcher walks the prefetch pointer up to eight lines ahead of fetch. Every
-replaced or invalidated line is reported with its set and way, for the
-micro-op cache to keep inclusion.
+in flops, so FENCE.I clears every valid bit in one cycle. The rows are read as
+two halves of even and odd sets, so the rows of a set and of the next one,
+which the launch and the prefetch probe both need, take one 32-way read of each
+half. Data sits in one-port macros, one per way and 32-byte half, beside a flop
+array of their 8 parity bits. Eight fill buffers read lines as AXI4 bursts of
+four 128-bit beats with the buffer index as ID. Buffers waiting to send their
+read address take turns through a round-robin arbiter (``nfe_arb_rr``), and
+blocks taken from the FTQ wait for the tag stage in a small FIFO
+(``nfe_fifo``). The fetch-directed prefetcher walks the prefetch pointer up to
+eight lines ahead of fetch. Every replaced or invalidated line is reported with
+its set and way, for the micro-op cache to keep inclusion.
 
 A block takes two cycles in the I-cache. In the launch cycle the data macros
 are read, the tag rows of the block's set and the next set are read from the
 flops (``nfe_icache_tags``) and registered, and the ITLB translates. The take
-of a bypassed block waits for the s1 override and arrives late, so it sets
-only the valid bit of the tag stage. The other registers of the stage are
-loaded in every cycle, and the data macros are read in every cycle in which a
-launch can take place. A fill
-install writes only the macros of its way, so the launch goes on and that way
-is masked in the registered rows. In the tag stage the registered rows are
-compared with the registered physical page, the parity of every valid tag in
-the rows the block uses and of the halves it reads is checked per way ahead of
-the way select, and the block is rotated to its first parcel. Whether the
-block reads the next line depends on its final end, which arrives late
-through the s1 bypass of the FTQ read port. The stage is therefore resolved
-both for a block that stays in its line and for one that crosses, and the end
-selects one outcome at the last step. A block whose
-tag hits a masked way, or whose line was installed beside its launch, reads
-again in the next cycle without a miss. A parity error invalidates one way per
-cycle through the same report port as replacement, and the block reads again
-or misses. Demand misses wait in ``nfe_icache_miss``, which holds up to two
-lines, and when both lines of a block miss, both fills are requested in the
-same cycle. The pseudo-LRU row of each line that a block reads is written with
-a decoded enable, and an install wins a row that a hit touches in the same
-cycle.
+of a bypassed block waits for the s1 override and arrives late, so it sets only
+the valid bit of the tag stage. The other registers of the stage are loaded in
+every cycle, and the data macros are read in every cycle in which a launch can
+take place. A fill install writes only the macros of its way, so the launch
+goes on and that way is masked in the registered rows. In the tag stage the
+registered rows are compared with the registered physical page, the parity of
+every valid tag in the rows the block uses and of the halves it reads is
+checked per way ahead of the way select, and the block is rotated to its first
+parcel. Whether the block reads the next line depends on its final end, which
+arrives late through the s1 bypass of the FTQ read port. The stage is therefore
+resolved both for a block that stays in its line and for one that crosses, and
+the end selects one outcome at the last step. A block whose tag hits a masked
+way, or whose line was installed beside its launch, reads again in the next
+cycle without a miss. A parity error invalidates one way per cycle through the
+same report port as replacement, and the block reads again or misses. Demand
+misses wait in ``nfe_icache_miss``, which holds up to two lines, and when both
+lines of a block miss, both fills are requested in the same cycle. The
+pseudo-LRU row of each line that a block reads is written with a decoded
+enable, and an install wins a row that a hit touches in the same cycle.
 
 A block that reads again arrives two cycles late, which on the first blocks
 after a redirect would push a micro-op cache hit past the specification's
@@ -842,20 +838,20 @@ start of a block through the prefetch bypass    ``nfe_ftq`` 600,         ``nfe_i
 start and s0 prediction of a block through the  ``nfe_bpu`` and          ``nfe_ftq`` 1,100, to the
 prefetch bypass, whose line count the take     ``nfe_ftq`` 1,000,       prefetch pointer
 needs (``ftq.pf_take``)                         ``nfe_icache`` 400
-redirect register of ``nfe_ctrl`` to            ``nfe_ctrl`` 200,        1,500
-``blk.valid``, to the FENCE.I report            ``nfe_icache`` 800
+redirect register of ``nfe_ctrl`` to            ``nfe_ctrl`` 200,        1,500, and ``nfe_ftq``
+``blk.valid``, to the FENCE.I report            ``nfe_icache`` 800       1,100 for ``ftq.pf_take``
 (``inval``) and through the prefetch's fill
 allocation to ``ftq.pf_take``
 ITLB answer through the tag compare and parity  ``nfe_itlb`` 1,000,      ``nfe_uoc`` 550
 check to the parity drop report (``inval``)     ``nfe_icache`` 950
 and to the micro-op cache lookup
 (``uoc_lookup``)
+final end through the same logic, and the CSR   ``nfe_bpu`` and          ``nfe_uoc`` 550
+inputs, to ``inval`` and ``uoc_lookup``         ``nfe_ftq`` 1,600,
+                                                ``nfe_icache`` 350
 fill install through the presence check and     ``nfe_icache`` 1,950     ``nfe_uoc`` 550
 the victim choice to the replacement report
 (``inval``)
-final end and CSR inputs to the micro-op cache  ``nfe_bpu`` and          ``nfe_uoc`` 550
-lookup (``uoc_lookup``)                         ``nfe_ftq`` 1,600,
-                                                ``nfe_icache`` 350
 =============================================== ======================== ===========================
 
 The reports go to the micro-op cache in the cycle of the tag compare and of the
