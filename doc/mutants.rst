@@ -391,7 +391,7 @@ builds start first.
 Results
 -------
 
-The table holds 115 rows, 58 of control and 57 of datapath lines.
+The table holds 122 rows, 61 of control and 61 of datapath lines.
 
 ======= ======= ====== ======== ========== ======== ========
 unit    control data   killed   equivalent waived   survived
@@ -400,11 +400,17 @@ bpu     11      8      16       2          1        0
 common  0       3      3        0          0        0
 ctrl    4       2      5        0          1        0
 decode  12      17     28       0          0        1
-fetch   5       3      8        0          0        0
+fetch   8       7      11       0          0        4
 ftq     1       0      1        0          0        0
 uoc     25      24     45       3          0        1
-total   58      57     106      5          2        2
+total   61      61     109      5          2        6
 ======= ======= ====== ======== ========== ======== ========
+
+Rows 124 to 131 were drawn on the lines that the timing work on the ITLB and
+the I-cache tag stage changed. Rows 124, 126, 129 and 131 survived their tests
+and the stronger ones named in their notes. Row 129 removes a term that no
+reachable block needs, and the other three change outcomes that no run of the
+suites reaches.
 
 The first full run of the table took 44 minutes 28 seconds with
 ``MUTANT_JOBS=3`` and ``MUTANT_THREADS=2`` on a shared machine. Rows 33, 48

@@ -224,6 +224,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | mutant row 115 (reset value 1 of `stage_tail_q` in `nfe_decode`) survives | the flag is loaded with the first group after reset and reaches the outputs only through valid lanes, so the fault looks equivalent, but a miter of two copies of `nfe_decode` did not finish its induction in 12 minutes. Recorded as `survived`, see Drawing in "Mutation testing" |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | `--random 20000 --seed 41 --ready 70 --resolve 8:40 --expect-hit-latency 5`, the same run without the latency check in the sweeps, and `--random 5000 --seed 34 --resolve 1:6 --redirect-pairs 15` fail the harness's check of `arprot` bit 0 | a fill read issued 3 cycles after `priv_i` changed from U to M mode (cycles 38721 and 4831) carries bit 0 of the privilege before the change, while the harness accepts the old privilege for 2 cycles only. The specification does not say which privilege a read carries when its fill buffer was allocated before a privilege change, and this has not been decided. The first run passes its latency check up to that cycle |
+| mutant rows 124, 126, 129 and 131 of the ITLB and the I-cache tag stage survive | row 129 removes the page-end term of the line-crossing check, which no block needs because none crosses a page. Rows 124 and 126 let a walk fault record clear early or a lookup beside an install start a walk, which only adds walks. Row 131 drops the wrong set on a data parity error in the second line of a crossing block, which no run produces; see the notes of the rows |
 | mutant row 93 of the micro-op cache build survives | it ages a line in every cycle of the write phase, which changes only which lines stay resident. Its test, the harness on `sw/uoc_half.elf` with `--expect-hit-rate 95`, killed row 84 (a clear of the victim's window in cycles without a line write) in CI but not row 93. Rows 94, 98 and 106 are killed and rows 87 and 107 proved equivalent; see the mutation-testing document, section Line metadata and line fill |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
