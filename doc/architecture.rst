@@ -838,10 +838,10 @@ start of a block through the prefetch bypass    ``nfe_ftq`` 600,         ``nfe_i
 start and s0 prediction of a block through the  ``nfe_bpu`` and          ``nfe_ftq`` 1,100, to the
 prefetch bypass, whose line count the take     ``nfe_ftq`` 1,000,       prefetch pointer
 needs (``ftq.pf_take``)                         ``nfe_icache`` 400
-redirect register of ``nfe_ctrl`` to            ``nfe_ctrl`` 200,        1,500, and ``nfe_ftq``
-``blk.valid``, to the FENCE.I report            ``nfe_icache`` 800       1,100 for ``ftq.pf_take``
-(``inval``) and through the prefetch's fill
-allocation to ``ftq.pf_take``
+redirect register of ``nfe_ctrl`` to            ``nfe_ctrl`` 200,        1,500, ``nfe_uoc`` 550
+``blk.valid`` and ``uoc_lookup.valid``, to the  ``nfe_icache`` 800       and ``nfe_ftq`` 1,100 for
+FENCE.I report (``inval``) and through the                               ``ftq.pf_take``
+prefetch's fill allocation to ``ftq.pf_take``
 ITLB answer through the tag compare and parity  ``nfe_itlb`` 1,000,      ``nfe_uoc`` 550
 check to the parity drop report (``inval``)     ``nfe_icache`` 950
 and to the micro-op cache lookup

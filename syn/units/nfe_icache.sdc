@@ -15,8 +15,8 @@ set_output_delay -clock core_clk -max 1700 [get_ports {itlb_fetch_vaddr_o* itlb_
 set_input_delay -clock core_clk -max 1000 [get_ports ftq_pf_pred_i*]
 set_output_delay -clock core_clk -max 1100 [get_ports ftq_pf_take_o]
 
-# redirect register of nfe_ctrl to blk.valid, the FENCE.I report and the prefetch take;
-# nfe_ctrl 200, nfe_icache 800
+# redirect register of nfe_ctrl to blk.valid, uoc_lookup.valid, the FENCE.I report and the
+# prefetch take; nfe_ctrl 200, nfe_icache 800
 set_input_delay -clock core_clk -max 200 [get_ports {redirect_valid_i redirect_cause_i*}]
 
 # ITLB answer, fill install, final end and CSR inputs to the line reports and the micro-op cache
