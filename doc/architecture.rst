@@ -836,7 +836,7 @@ start (``itlb_fetch.vaddr``) to the ITLB match
 start of a block through the prefetch bypass    ``nfe_ftq`` 600,         ``nfe_itlb`` 1,700
 (``ftq.pf_start``) to ``itlb_prefetch.vaddr``   ``nfe_icache`` 200
 start and s0 prediction of a block through the  ``nfe_bpu`` and          ``nfe_ftq`` 1,100, to the
-prefetch bypass, whose line count the take     ``nfe_ftq`` 1,000,       prefetch pointer
+prefetch bypass, whose line count the take      ``nfe_ftq`` 1,000,       prefetch pointer
 needs (``ftq.pf_take``)                         ``nfe_icache`` 400
 redirect register of ``nfe_ctrl`` to            ``nfe_ctrl`` 200,        1,500, ``nfe_uoc`` 550
 ``blk.valid`` and ``uoc_lookup.valid``, to the  ``nfe_icache`` 800       and ``nfe_ftq`` 1,100 for
