@@ -297,6 +297,9 @@ id  status     reason
 41  killed     line gone after the micro-op data read in the lookup cycle, which
                derives the second window's bank from the first in
                ``nfe_uoc_decide``
+52  killed     line gone when the tag stage of ``nfe_icache`` came to be resolved
+               for both line-crossing answers, which turned ``f2_data_bad`` into
+               ``f2_result_data_bad[crossing]``
 69  drawn      does not build, because ``drop_or_term`` removed
                ``| meta_i[window][way]`` and left its member select ``.bkind[p]``
                behind
@@ -339,7 +342,9 @@ select of the current hit ``cur`` in ``nfe_uoc_stream.sv``, and the bank of
 each window and ``reach_second`` in ``nfe_uoc_decide.sv``), and no row covers
 those lines now. The operator ``drop_or_term`` can produce the same build error
 again on a later draw. Rows 109, 112, 133 and 135 to 141 were killed before
-their lines went, and row 142 survived until its line went.
+their lines went, and row 142 survived until its line went. Row 52 was killed
+too, and row 150 covers the data-parity drop of the next line that its line
+selected.
 
 The line numbers of the other rows have been followed through every change of
 their files. Rows 1 and 2 hold text that now occurs on three lines of
@@ -446,7 +451,7 @@ builds start first.
 Results
 -------
 
-The table holds 118 rows, 61 of control and 57 of datapath lines.
+The table holds 125 rows, 64 of control and 61 of datapath lines.
 
 ======= ======= ====== ======== ========== ======== ========
 unit    control data   killed   equivalent waived   survived
@@ -455,11 +460,17 @@ bpu     11      9      17       2          1        0
 common  0       3      3        0          0        0
 ctrl    4       2      5        0          1        0
 decode  17      17     33       1          0        0
-fetch   5       3      8        0          0        0
+fetch   8       7      11       0          0        4
 ftq     2       0      2        0          0        0
 uoc     22      23     43       2          0        0
-total   61      57     111      5          2        0
+total   64      61     114      5          2        4
 ======= ======= ====== ======== ========== ======== ========
+
+Rows 143 to 150 were drawn on the lines that the timing work on the ITLB and
+the I-cache tag stage changed. Rows 143, 145, 148 and 150 survived their tests
+and the stronger ones named in their notes. Row 148 removes a term that no
+reachable block needs, and the other three change outcomes that no run of the
+suites reaches.
 
 The first full run of the table took 44 minutes 28 seconds with
 ``MUTANT_JOBS=3`` and ``MUTANT_THREADS=2`` on a shared machine. Rows 33, 48

@@ -158,14 +158,13 @@ module nfe_icache
   logic [1:0] touch_valid;
   logic [1:0][IC_SET_W-1:0] touch_set;
   logic [1:0][IC_WAY_W-1:0] touch_way;
-  logic [1:0][LINE_W-1:0] probe_line;
+  line_t probe_line;
   logic [1:0] probe_present;
 
   assign install_set = install_line[IC_SET_W-1:0];
 
   nfe_icache_tags #(
-      .LINE_W(LINE_W),
-      .PROBES(2)
+      .LINE_W(LINE_W)
   ) u_tags (
       .clk_i(clk_i),
       .rst_i(rst_i),
@@ -189,23 +188,12 @@ module nfe_icache
       .probe_present_o(probe_present)
   );
 
-  // line replacement, parity drops and fence.i go to the micro-op cache in the same cycle
-  always_comb begin
-    inval.valid = 1'b0;
-    inval.all   = 1'b0;
-    inval.set   = install_set;
-    inval.way   = install_way;
-    if (fence_i) begin
-      inval.valid = 1'b1;
-      inval.all   = 1'b1;
-    end else if (install_replace) begin
-      inval.valid = 1'b1;
-    end else if (drop_valid) begin
-      inval.valid = 1'b1;
-      inval.set   = drop_set;
-      inval.way   = drop_way;
-    end
-  end
+  // line replacement, parity drops and fence.i go to the micro-op cache in the same cycle; set
+  // and way count only without fence.i, so the late drop does not select them
+  assign inval.valid = fence_i || install_replace || drop_valid;
+  assign inval.all   = fence_i;
+  assign inval.set   = install_replace ? install_set : drop_set;
+  assign inval.way   = install_replace ? install_way : drop_way;
 
   // blocks taken from the ftq and not yet handed on
   pend_t [1:0] pend_peek;
@@ -231,11 +219,11 @@ module nfe_icache
   logic [OUT_CNT_W-1:0] out_count_q;
 
 
-  // take from the ftq
+  // take from the ftq, which advances only on a valid block, so f_take leaves out the late f_valid
   logic fetch_take;
 
-  assign fetch_take = ftq.f_valid && !stopped_q && !flush && !rst_i && !pend_full;
-  assign ftq.f_take = fetch_take;
+  assign ftq.f_take = !stopped_q && !rst_i && !pend_full;
+  assign fetch_take = ftq.f_valid && ftq.f_take && !flush;
 
   // launch of the data and tag reads and the translation; the tag stage resolves the block next
   logic launch_queued;
@@ -243,6 +231,7 @@ module nfe_icache
   ftq_idx_t launch_idx;
   vaddr_t launch_start;
   logic launch_wide;
+  logic launch_room;
   logic launch;
   logic [IC_SET_W-1:0] launch_set_half0;
   logic f2_done;
@@ -255,9 +244,9 @@ module nfe_icache
   assign launch_start = launch_queued ? launch_pend.start : ftq.f_start;
   assign launch_wide = launch_queued ? launch_pend.wide : wide_pending_q;
 
-  assign launch = (launch_queued || fetch_take) && !flush && !stopped_q &&
-      !miss_busy &&
+  assign launch_room = !stopped_q && !miss_busy &&
       ((out_count_q + OUT_CNT_W'(f2_valid_q)) < OUT_CNT_W'(OUT_DEPTH));
+  assign launch = (launch_queued || fetch_take) && !flush && launch_room;
 
   // a launch behind a block that has to be read again is dropped
   assign f2_next = launch && !(f2_valid_q && !f2_done) && !stop;
@@ -266,9 +255,9 @@ module nfe_icache
   assign launch_set = launch_start[11:6];
   assign launch_set_half0 = launch_start[5] ? launch_set + IC_SET_W'(1) : launch_set;
 
-  // a lost target never reaches the itlb, so it starts no walk
-  assign itlb_fetch.req = f2_next && !launch_wide;
+  // the match runs on the launch start; a lost target starts no walk
   assign itlb_fetch.vaddr = launch_start;
+  assign itlb_fetch.req = f2_valid_q && !f2_wide_q;
 
   // data and data parity, one macro per way and half; an install takes the macros of its way only
   logic [IC_WAYS-1:0] install_ways;
@@ -288,7 +277,8 @@ module nfe_icache
       assign write_data = install_data[half*HALF_W+:HALF_W];
       assign address = install_ways[way] ? install_set :
           ((half == 0) ? launch_set_half0 : launch_set);
-      assign enable = launch || install_ways[way];
+      // read whenever a launch may come, to keep the late take off the macro pins
+      assign enable = launch_room || install_ways[way];
 
       // even parity per 32-bit word
       always_comb begin
@@ -327,7 +317,8 @@ module nfe_icache
     end
   end
 
-  // tag stage registers
+  // tag stage registers, loaded in every cycle because only a launch sets f2_valid_q; an enable
+  // would put the late take of a bypassed block on every bit
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
       f2_valid_q <= 1'b0;
@@ -340,23 +331,19 @@ module nfe_icache
       f2_installed_line_q <= '0;
     end else begin
       f2_valid_q <= f2_next;
-      if (launch) begin
-        f2_idx_q <= launch_idx;
-        f2_start_q <= launch_start;
-        f2_wide_q <= launch_wide;
-        f2_row_valid_q <= row_valid;
-        f2_blocked_q <= install_ways;
-        f2_installed_q <= install_write;
-        f2_installed_line_q <= install_line;
-      end
+      f2_idx_q <= launch_idx;
+      f2_start_q <= launch_start;
+      f2_wide_q <= launch_wide;
+      f2_row_valid_q <= row_valid;
+      f2_blocked_q <= install_ways;
+      f2_installed_q <= install_write;
+      f2_installed_line_q <= install_line;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (launch) begin
-      f2_row_tag_q <= row_tag;
-      f2_row_parity_q <= row_parity;
-    end
+    f2_row_tag_q <= row_tag;
+    f2_row_parity_q <= row_parity;
   end
 
   // tag compare against the registered translation
@@ -393,29 +380,25 @@ module nfe_icache
     end
   end
 
-  // the final end decides whether the tail in the next line is needed
-  assign f2_cross = f2_start_q[5] && (f2_set != '1) &&
-      (({1'b0, f2_start_q[5:1]} + 6'(ftq_rd.pred.end_off)) >= 6'd32);
+  // The final end reaches the tag stage late, through the s1 bypass of the ftq read port. The
+  // stage is therefore resolved for a block that stays in its line and for one that crosses,
+  // and f2_cross picks one answer at the end.
+  logic f2_may_cross;
 
-  // data parity of the halves that the block reads, per way ahead of the way select
-  logic [1:0] f2_data_bad;
+  assign f2_may_cross = f2_start_q[5] && (f2_set != '1);
+  assign f2_cross = f2_may_cross && (({1'b0, f2_start_q[5:1]} + 6'(ftq_rd.pred.end_off)) >= 6'd32);
 
-  always_comb begin
-    logic first_bad;
-    logic second_bad;
-    first_bad  = 1'b0;
-    second_bad = 1'b0;
-    for (int w = 0; w < IC_WAYS; w++) begin
-      if (f2_hits[0][w] && read_error[w][f2_start_q[5]]) first_bad = 1'b1;
-      if (f2_start_q[5]) begin
-        if (f2_cross && f2_hits[1][w] && read_error[w][0]) second_bad = 1'b1;
-      end else begin
-        if (f2_hits[0][w] && read_error[w][1]) second_bad = 1'b1;
-      end
-    end
-    f2_data_bad[0] = first_bad || (!f2_start_q[5] && second_bad);
-    f2_data_bad[1] = f2_start_q[5] && second_bad;
-  end
+  typedef struct packed {
+    logic done;
+    logic [1:0] miss;
+    logic drop;
+    logic drop_next;
+    logic [IC_WAYS-1:0] drop_ways;
+    logic [IC_WAY_W-1:0] drop_way;
+    logic fault;
+    logic [CAUSE_W-1:0] cause;
+    logic [OFF_W-1:0] fault_off;
+  } f2_result_t;
 
   // error responses and lines installed beside the launch
   logic [1:0] f2_error_line;
@@ -427,83 +410,118 @@ module nfe_icache
     end
   end
 
+  f2_result_t [1:0] f2_result;
+  logic [1:0][1:0] f2_result_data_bad;
+  logic [1:0][1:0][IC_WAYS-1:0] f2_result_tag_error;
+
+  for (genvar crossing = 0; crossing < 2; crossing++) begin : g_result
+    logic two_lines;
+
+    assign two_lines = (crossing == 1) && f2_may_cross;
+
+    // data parity of the halves that the block reads, per way ahead of the way select
+    always_comb begin
+      logic first_bad;
+      logic second_bad;
+      first_bad  = 1'b0;
+      second_bad = 1'b0;
+      for (int w = 0; w < IC_WAYS; w++) begin
+        if (f2_hits[0][w] && read_error[w][f2_start_q[5]]) first_bad = 1'b1;
+        if (f2_start_q[5]) begin
+          if (two_lines && f2_hits[1][w] && read_error[w][0]) second_bad = 1'b1;
+        end else begin
+          if (f2_hits[0][w] && read_error[w][1]) second_bad = 1'b1;
+        end
+      end
+      f2_result_data_bad[crossing][0] = first_bad || (!f2_start_q[5] && second_bad);
+      f2_result_data_bad[crossing][1] = f2_start_q[5] && second_bad;
+    end
+
+    assign f2_result_tag_error[crossing][0] = f2_tag_bad[0];
+    assign f2_result_tag_error[crossing][1] = two_lines ? f2_tag_bad[1] : '0;
+
+    always_comb begin
+      f2_result_t outcome;
+      outcome.done = 1'b0;
+      outcome.miss = '0;
+      outcome.drop = 1'b0;
+      outcome.drop_next = 1'b0;
+      outcome.drop_ways = lowest(f2_result_tag_error[crossing][0]);
+      outcome.fault = 1'b0;
+      outcome.cause = EXC_INSTR_ACCESS_FAULT;
+      outcome.fault_off = '0;
+      if (!f2_valid_q) begin
+        outcome.done = 1'b0;
+      end else if (f2_wide_q) begin
+        outcome.done  = 1'b1;
+        outcome.fault = 1'b1;
+        outcome.cause = translate ? EXC_INSTR_PAGE_FAULT : EXC_INSTR_ACCESS_FAULT;
+      end else if (itlb_fetch.hit && itlb_fetch.fault) begin
+        outcome.done  = 1'b1;
+        outcome.fault = 1'b1;
+        outcome.cause = itlb_fetch.cause;
+      end else if (!itlb_fetch.hit) begin
+        outcome.done = 1'b0;
+      end else if (|f2_result_tag_error[crossing]) begin
+        // one way per cycle leaves, and the block is read again
+        outcome.drop = 1'b1;
+        if (!(|f2_result_tag_error[crossing][0])) begin
+          outcome.drop_next = 1'b1;
+          outcome.drop_ways = lowest(f2_result_tag_error[crossing][1]);
+        end
+      end else if (f2_blocked_hit[0] || (two_lines && f2_blocked_hit[1])) begin
+        outcome.done = 1'b0;
+      end else if (!f2_hit[0]) begin
+        if (f2_error_line[0]) begin
+          outcome.done  = 1'b1;
+          outcome.fault = 1'b1;
+        end else if (!f2_installed_line[0]) begin
+          outcome.miss[0] = 1'b1;
+          outcome.miss[1] = two_lines && !f2_hit[1] && !f2_error_line[1] && !f2_installed_line[1];
+        end
+      end else if (two_lines && !f2_hit[1]) begin
+        if (f2_error_line[1]) begin
+          outcome.done = 1'b1;
+          outcome.fault = 1'b1;
+          outcome.fault_off = OFF_W'(6'd32 - {1'b0, f2_start_q[5:1]});
+        end else if (!f2_installed_line[1]) begin
+          outcome.miss[1] = 1'b1;
+        end
+      end else if (|f2_result_data_bad[crossing]) begin
+        // the line leaves and is fetched again, unless the invalidation port is taken
+        outcome.drop = 1'b1;
+        outcome.drop_ways = f2_hits[0];
+        if (!f2_result_data_bad[crossing][0]) begin
+          outcome.drop_next = 1'b1;
+          outcome.drop_ways = f2_hits[1];
+        end
+        outcome.miss = f2_result_data_bad[crossing] & {2{!fence_i && !install_replace}};
+        if (f2_result_data_bad[crossing][0]) outcome.miss[1] = 1'b0;
+      end else begin
+        outcome.done = 1'b1;
+      end
+      outcome.drop_way = way_index(outcome.drop_ways);
+      f2_result[crossing] = outcome;
+    end
+  end
+
   // outcome of the tag stage
   logic [1:0] f2_miss;
   logic drop_request;
   logic f2_fault;
   logic [CAUSE_W-1:0] f2_cause;
   logic [OFF_W-1:0] f2_fault_off;
-  logic [1:0][IC_WAYS-1:0] f2_tag_error;
-  logic [IC_WAYS-1:0] drop_ways;
 
-  always_comb begin
-    f2_tag_error[0] = f2_tag_bad[0];
-    f2_tag_error[1] = f2_cross ? f2_tag_bad[1] : '0;
-  end
-
-  always_comb begin
-    f2_done = 1'b0;
-    f2_miss = '0;
-    drop_request = 1'b0;
-    drop_set = f2_set;
-    drop_ways = lowest(f2_tag_error[0]);
-    f2_fault = 1'b0;
-    f2_cause = EXC_INSTR_ACCESS_FAULT;
-    f2_fault_off = '0;
-    if (!f2_valid_q) begin
-      f2_done = 1'b0;
-    end else if (f2_wide_q) begin
-      f2_done  = 1'b1;
-      f2_fault = 1'b1;
-      f2_cause = translate ? EXC_INSTR_PAGE_FAULT : EXC_INSTR_ACCESS_FAULT;
-    end else if (itlb_fetch.hit && itlb_fetch.fault) begin
-      f2_done  = 1'b1;
-      f2_fault = 1'b1;
-      f2_cause = itlb_fetch.cause;
-    end else if (!itlb_fetch.hit) begin
-      f2_done = 1'b0;
-    end else if (|f2_tag_error) begin
-      // one way per cycle leaves, and the block is read again
-      drop_request = 1'b1;
-      if (!(|f2_tag_error[0])) begin
-        drop_set  = f2_set_next;
-        drop_ways = lowest(f2_tag_error[1]);
-      end
-    end else if (f2_blocked_hit[0] || (f2_cross && f2_blocked_hit[1])) begin
-      f2_done = 1'b0;
-    end else if (!f2_hit[0]) begin
-      if (f2_error_line[0]) begin
-        f2_done  = 1'b1;
-        f2_fault = 1'b1;
-      end else if (!f2_installed_line[0]) begin
-        f2_miss[0] = 1'b1;
-        f2_miss[1] = f2_cross && !f2_hit[1] && !f2_error_line[1] && !f2_installed_line[1];
-      end
-    end else if (f2_cross && !f2_hit[1]) begin
-      if (f2_error_line[1]) begin
-        f2_done = 1'b1;
-        f2_fault = 1'b1;
-        f2_fault_off = OFF_W'(6'd32 - {1'b0, f2_start_q[5:1]});
-      end else if (!f2_installed_line[1]) begin
-        f2_miss[1] = 1'b1;
-      end
-    end else if (|f2_data_bad) begin
-      // the line leaves and is fetched again, unless the invalidation port is taken
-      drop_request = 1'b1;
-      drop_ways = f2_hits[0];
-      if (!f2_data_bad[0]) begin
-        drop_set  = f2_set_next;
-        drop_ways = f2_hits[1];
-      end
-      f2_miss = f2_data_bad & {2{!fence_i && !install_replace}};
-      if (f2_data_bad[0]) f2_miss[1] = 1'b0;
-    end else begin
-      f2_done = 1'b1;
-    end
-  end
+  assign f2_done = f2_result[f2_cross].done;
+  assign f2_miss = f2_result[f2_cross].miss;
+  assign drop_request = f2_result[f2_cross].drop;
+  assign drop_set = f2_result[f2_cross].drop_next ? f2_set_next : f2_set;
+  assign f2_fault = f2_result[f2_cross].fault;
+  assign f2_cause = f2_result[f2_cross].cause;
+  assign f2_fault_off = f2_result[f2_cross].fault_off;
 
   assign drop_valid = drop_request && !fence_i && !install_replace;
-  assign drop_way   = way_index(drop_ways);
+  assign drop_way = f2_result[f2_cross].drop_way;
 
   // way select and alignment of the block to its first parcel
   logic [HALF_W-1:0] half_first;
@@ -545,8 +563,9 @@ module nfe_icache
   assign stop = out_push && f2_fault;
 
   // replacement state follows the lines that a block reads
-  assign touch_valid[0] = out_push && !f2_fault;
-  assign touch_valid[1] = out_push && !f2_fault && f2_cross;
+  assign touch_valid[0] = (f2_cross ? (f2_result[1].done && !f2_result[1].fault) :
+                                      (f2_result[0].done && !f2_result[0].fault)) && !flush;
+  assign touch_valid[1] = f2_cross && f2_result[1].done && !f2_result[1].fault && !flush;
   assign touch_set[0] = f2_set;
   assign touch_set[1] = f2_set_next;
   assign touch_way[0] = f2_way[0];
