@@ -98,7 +98,7 @@ module nfe_uoc_decide_part
 
     // state of the stream stage, from its registers
     input logic [STREAM_DEPTH_W:0] out_count_i,
-    input logic out_ready_i,
+    input logic out_write_i,
     input logic [1:0][WAYS-1:0] out_held_i,
 
     // decoded block handed to the build buffer
@@ -205,7 +205,7 @@ module nfe_uoc_decide_part
       .load_seq_o(load_seq_o),
       .align_seq_o(align_seq_o),
       .out_count_i(out_count_i),
-      .out_ready_i(out_ready_i),
+      .out_write_i(out_write_i),
       .out_held_i(out_held_i),
       .brec_push_o(brec_push_o),
       .brec_o(brec_o),
