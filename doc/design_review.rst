@@ -450,5 +450,8 @@ plan. Each finding was checked and the plan changed as stated.
      - The cycle-1 paths through two units are listed exceptions, and the
        coverage test is computed for all 16 possible ends ahead of the final
        end, which only selects.
-     - the ``--expect-hit-latency 5`` runs of ``make test``, and
-       ``make synth UNIT=nfe_uoc_decide``
+     - the ``--expect-hit-latency 5`` runs of ``make test``, which take 5
+       cycles on every hit redirect with the coverage test computed for all
+       16 ends; ``make synth UNIT=nfe_uoc_decide`` still misses the clock,
+       on paths from the launch through the tag compare to the data macro
+       read enables

@@ -139,20 +139,20 @@ high and no mispredict.
 | --- | --- | --- | --- |
 | sustained micro-ops per cycle, 8-instruction blocks, always ready | 5.4 | 5.99 | `--elf sw/bb8.elf --seed 1 --ready 100 --expect-delivery 5.4` |
 | sustained micro-ops per cycle, taken branch every 4 instructions | 3.7 | 3.99 | `--elf sw/bb4.elf --seed 1 --ready 100 --expect-delivery 3.7` |
-| sustained micro-ops per cycle, 128 taken blocks of 4 and of 8 instructions | 3.7, 5.4 | 3.99, 4.63. The 8-instruction loop does not fit. Its 257 lines fall in the 32 even sets, 8 lines to a set of 6 ways, so at most 193 lines (75%) stay resident, and 49.75% of its blocks were streamed | `--elf sw/bb4_128.elf --seed 1 --ready 100 --upc-target 3.7`, `sw/bb8_128.elf` likewise |
-| sustained micro-ops per cycle, 200 and 576 taken blocks of 4 instructions | 3.7 | 3.96, 3.27. The 576-block loop does not fit. It needs 577 lines of the 384 that the cache has, 9 or 10 to a set, so at most 384 lines (67%) stay resident, and 43.87% of its blocks were streamed | `sw/bb4_200.elf`, `sw/bb4_576.elf` with `--seed 1 --ready 100` |
-| micro-ops per cycle, 128 blocks of 4 with one mispredicted branch per iteration | result only | 2.90 | `--elf sw/bb4_128_mispredict.elf --seed 1 --ready 100 --expect-hit-latency 5` |
+| sustained micro-ops per cycle, 128 taken blocks of 4 and of 8 instructions | 3.7, 5.4 | 3.99, 4.61. The 8-instruction loop does not fit. Its 257 lines fall in the 32 even sets, 8 lines to a set of 6 ways, so at most 193 lines (75%) stay resident, and 72.62% of its blocks were streamed | `--elf sw/bb4_128.elf --seed 1 --ready 100 --upc-target 3.7`, `sw/bb8_128.elf` likewise |
+| sustained micro-ops per cycle, 200 and 576 taken blocks of 4 instructions | 3.7 | 3.96, 3.57. The 576-block loop does not fit. It needs 577 lines of the 384 that the cache has, 9 or 10 to a set, so at most 384 lines (67%) stay resident, and 52.09% of its blocks were streamed | `sw/bb4_200.elf`, `sw/bb4_576.elf` with `--seed 1 --ready 100` |
+| micro-ops per cycle, 128 blocks of 4 with one mispredicted branch per iteration | result only | 2.93 | `--elf sw/bb4_128_mispredict.elf --seed 1 --ready 100 --expect-hit-latency 5` |
 | prediction bubbles per taken block predicted by the micro-BTB | 0 | 0 (max 0) on every run | all runs, e.g. `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | prediction bubbles per taken block predicted by the main BTB only, direction from TAGE or not | at most 1 | 1.0 (max 1) on every run | same |
 | successor-table hits | result only | 15,206 (bb4_128), 18,474 (bb4_576), 6,617 (succ_chain) | the kernel lines above and `--elf obj/cases/succ_chain.elf --seed 1 --ready 100` |
 | redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 699 of calltree, all 533, 467, 139, 105, 85, 95 and 417 of the seven random lines with `--expect-hit-latency 5`, all 392 of the seed 41 line, all 599 of `redirect_meets_training`). `uoc_hit_itlb_walk` counts 225 hit redirects apart, whose first block waited for a walk (up to 23 cycles) | bb4_128_mispredict line above, calltree, the random lines with `--expect-hit-latency 5`, `--elf obj/cases/uoc_hit_itlb_walk.elf --seed 1 --expect-hit-latency 5`, `--elf obj/cases/redirect_meets_training.elf --seed 1 --ready 100 --expect-hit-latency 5` |
 | redirect to first micro-op, I-cache and decoder, line present | 8 cycles | 8 (calltree min and most often) | calltree |
-| micro-op cache hit rate, footprint half the capacity, with the lines it needs when every window is packed six micro-ops to a line | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass, 289 lines); 93.41% and 90.93% with random entry offsets and 8- and 4-instruction blocks (325 lines with three sets over six, and 397 lines, more than the cache has); 39.06% on a straight loop of 32-bit instructions with its head at byte 4 of a window (289 lines); 97.45% on RVC-dense windows with fused pairs (266 lines) | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf`, `obj/cases/uoc_half_straight_head4.elf`, `obj/cases/uoc_half_rvc_fused.elf` likewise |
-| micro-ops per cycle, RVC-dense straight loop in which every block completes a 32-bit instruction begun on parcel 15 of the block before | result only | 4.207, against 3.770 while such an instruction took a decode group of its own. Sustained delivery 4.471 against 3.975. The micro-op cache streamed 34.03% of the blocks in both | `--elf obj/cases/decode_straddle_groups.elf --seed 1 --ready 100` |
-| branch MPKI, calltree | result only | 22.2 (39.7 with the bimodal base alone) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
+| micro-op cache hit rate, footprint half the capacity, with the lines it needs when every window is packed six micro-ops to a line | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass, 289 lines); 93.41% and 91.92% with random entry offsets and 8- and 4-instruction blocks (325 lines with three sets over six, and 397 lines, more than the cache has); 38.10% on a straight loop of 32-bit instructions with its head at byte 4 of a window (289 lines); 97.45% on RVC-dense windows with fused pairs (266 lines) | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf`, `obj/cases/uoc_half_straight_head4.elf`, `obj/cases/uoc_half_rvc_fused.elf` likewise |
+| micro-ops per cycle, RVC-dense straight loop in which every block completes a 32-bit instruction begun on parcel 15 of the block before | result only | 3.528, against 4.290 before the micro-op cache decision was registered and 3.770 while such an instruction took a decode group of its own. Sustained delivery 3.702 (4.570 and 3.975). The micro-op cache streamed 34.03% of the blocks in all three. A hit that waits behind decoded blocks now keeps the data macros it was read from, so a later hit that needs another row of them waits, and `nfe_align` waits behind it | `--elf obj/cases/decode_straddle_groups.elf --seed 1 --ready 100` |
+| branch MPKI, calltree | result only | 22.5 (39.7 with the bimodal base alone, measured before this release) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | branch MPKI, switch dispatch and function-table calls | result only | 43.1, mostly indirect calls of which half are random | `--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70` |
-| micro-ops per cycle, calltree | result only | 0.98 | calltree |
-| micro-ops per cycle, decoder path, RVC-dense fall-through loop in which 63 of 64 blocks end inside a 32-bit instruction | result only | 3.74 (3.76 sustained), 7,689 decoded blocks of 15 micro-ops in 30,817 cycles | `--elf obj/cases/rvc_straddle_decode.elf --seed 1 --ready 100` |
+| micro-ops per cycle, calltree | result only | 0.93 | calltree |
+| micro-ops per cycle, decoder path, RVC-dense fall-through loop in which 63 of 64 blocks end inside a 32-bit instruction | result only | 4.27 (4.99 sustained), against 3.74 (3.76) in the release before, whose changes to the decoder, the queue admission and the micro-op cache decision all touch this path; which of them gives the gain has not been measured | `--elf obj/cases/rvc_straddle_decode.elf --seed 1 --ready 100` |
 | lookups replayed by a BTB or indirect-table write | result only | 2 in 150 cycles with such a write (uoc_half), 34 in 797 (calltree), where 232 further lookups read a bimodal or tagged row in the cycle of its write | same lines |
 | block-start traps, exception and interrupt redirects at offset 0 with training caught up | result only | 435, 463 and 448 of 480 traps (`trap_block_starts`), of which the next entry's training step wrote an array in 252, 257 and 265, and 59 of 97 redirects at offset 0 (`exception_interrupt_block_start`) | `--elf obj/cases/trap_block_starts.elf --seed 1 --ready 100 --resolve 2:12 --expect-block-start-traps 350` and the two lines after it, `--elf obj/cases/exception_interrupt_block_start.elf --seed 9 --ready 100 --resolve 2:12 --interrupts 40 --debug-halts 10 --expect-block-start-traps 40` |
 | micro-op cache hits held behind a fault micro-op | result only | 83 held hits behind 84 fault micro-ops (`fault_hit_younger`, every one of them the first block of the hot code). With `uop_ready_i` high half of the time, 54 of the 83 were decided before the fault was delivered | `--elf obj/cases/fault_hit_younger.elf --seed 1 --expect-held-hits 70` and the line after it with `--ready 50` |
@@ -230,12 +230,14 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 
 | issue | reason |
 | --- | --- |
-| micro-op cache hit rate 93.41% and 90.93% on the half-capacity kernels with random entry offsets (target 95%) | sets that the loop overfills, and a footprint of 4-instruction blocks that needs more lines than the cache has while a line holds micro-ops of one window only. No window of these kernels is built by two blocks, so the fill of a chain's last line leaves both figures unchanged. The 4-instruction figure was 92.16% while the build buffer took a decoder group in the cycle of its arrival, and the cycle that it now waits before its first line write costs it 1.23 points; listed as failing runs |
-| micro-op cache hit rate 39.06% on `uoc_half_straight_head4` (`--elf obj/cases/uoc_half_straight_head4.elf --seed 1 --ready 100 --expect-hit-rate 95`, target 95%; the loop needs 289 lines) | every block of the loop falls through to the next, and a fall-through block after a decoded block that does not straddle into it is decoded too, so one miss takes the rest of a pass to the decoder. Looking such a block up at its start, once the straddle report of the decoded block is known, raised the figure to 90.02%, but failed the random run of seed 3 of `tb-uoc` at 64 and 16 sets: at cycle 136 block 35 at 0x2000 hit after the decoded block 34 and streamed the micro-ops of a window built at cycle 88 (0x688c0b03 at 0x2000) where the bench's model expects 0x7d41, with no fence, context change or I-cache report of that line between. Not analysed further, so the rule was not changed. In the 90.02% run the same nine blocks, all in sets 2 to 18 that hold three of the loop's windows of two lines, missed in every pass until cycle 8,500, because the fill of their window's last line did not take place and the append took a third way. Listed as a failing run |
-| sustained delivery of 3.27 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.63 on 128 blocks of 8 with gaps, two loops that do not fit the micro-op cache (targets 3.7 and 5.4) | the loops need 577 lines and 257 lines in 32 sets, of which at most 67% and 75% can stay resident, and the micro-op cache streamed 44% and 50% of their blocks. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
+| micro-op cache hit rate 93.41% and 91.92% on the half-capacity kernels with random entry offsets (target 95%) | sets that the loop overfills, and a footprint of 4-instruction blocks that needs more lines than the cache has while a line holds micro-ops of one window only. No window of these kernels is built by two blocks, so the fill of a chain's last line leaves both figures unchanged. The 4-instruction figure was 92.16% while the build buffer took a decoder group in the cycle of its arrival, and the cycle that it now waits before its first line write cost it 1.23 points (90.93%); listed as failing runs |
+| micro-op cache hit rate 38.10% on `uoc_half_straight_head4` (`--elf obj/cases/uoc_half_straight_head4.elf --seed 1 --ready 100 --expect-hit-rate 95`, target 95%; the loop needs 289 lines) | every block of the loop falls through to the next, and a fall-through block after a decoded block that does not straddle into it is decoded too, so one miss takes the rest of a pass to the decoder. Looking such a block up at its start, once the straddle report of the decoded block is known, raised the figure to 90.02%, but failed the random run of seed 3 of `tb-uoc` at 64 and 16 sets: at cycle 136 block 35 at 0x2000 hit after the decoded block 34 and streamed the micro-ops of a window built at cycle 88 (0x688c0b03 at 0x2000) where the bench's model expects 0x7d41, with no fence, context change or I-cache report of that line between. Not analysed further, so the rule was not changed. In the 90.02% run the same nine blocks, all in sets 2 to 18 that hold three of the loop's windows of two lines, missed in every pass until cycle 8,500, because the fill of their window's last line did not take place and the append took a third way. Listed as a failing run |
+| sustained delivery of 3.57 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.61 on 128 blocks of 8 with gaps, two loops that do not fit the micro-op cache (targets 3.7 and 5.4) | the loops need 577 lines and 257 lines in 32 sets, of which at most 67% and 75% can stay resident, and the micro-op cache streamed 52% and 73% of their blocks. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
 | the whole design misses 400 MHz at the slow corner by 4,688.1 ps before placement, with 2,110,691 cells (`make synth`) | the timing of the merged design has not been worked on. The 20 worst endpoints all lie on paths from a register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into that stage, and most cells are flop arrays behind wide multiplexers (micro-op cache tags, FTQ, micro-op queue, I-cache tags). The path from `satp_i` through the ITLB into the I-cache, the worst before the merge, is not among them. `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. The last run took 52 minutes (45 in Yosys) with the CI run beside it |
 | `nfe_decode`, `nfe_ftq` and `nfe_bpu` miss 400 MHz on their own at the slow corner by 466.7, 487.3 and 670.5 ps (`make synth UNIT=<module>`) | the second stage of `nfe_decode` (fusion, packing and the merge with the carry register) reaches `uop` about 470 ps after its 1,000 ps. The worst FTQ paths are the read ports of the next row. In `nfe_bpu` the return-stack snapshot of the s0 block takes the push or pop of the s1 block, so `s0_snap` waits on the BTB macro and the s1 override |
 | the micro-op cache build alone misses 400 MHz at the slow corner (`make synth UNIT=nfe_uoc_build`: worst slack -4,273.2 ps from `bc_tag_i` to `wr_meta_o`, register to output -3,489.9 ps, register to register -1,916.5 ps, 145,979 cells) | the write phase searches the tags of its set, decides append, skip and victim and assembles the line, its tag and its metadata row in one cycle, and `lock_ways_i`, `data_busy_i`, the I-cache report and the redirect gate the line write, clears, ageing and fill read in that cycle. The decoder groups, the block records and the macro outputs now reach registers only, with 860 ps or more of slack at the unit's input budget. Splitting the write phase needs a registered search and a registered line, with a check of the tags and locks that change between them, which has not been done |
+| the fetch replay on a micro-op cache data parity error is not built | a data parity error is still found beside the coverage test, over every stored micro-op of the lines a block uses, and turns the block into a miss that invalidates its window, so the parity check has not moved into the stream stage. The replay's priority against redirects, its directed cases (a replay meeting a back-end redirect in the same cycle and in the next), the `--parity-flips` run on streamed data that would exercise it, and the assertion that no micro-op of a block with a parity error reaches the queue are not written. Review findings R24 and R25 wait for it |
+| the rewritten micro-op cache decision and stream stages and the handshake of `nfe_align` have no mutant rows of their own | rows 34, 36, 42, 133 and 135 to 142 left the table with their lines, and no draw has been made over the new lines |
 | `nfe_bpu` drives `s0_wr` to the FTQ from its inputs `ftq.full`, `redirect.valid`, `redirect.halted` and the BTB and indirect-table write enables and banks of `nfe_ctrl`, and the two read ports of `nfe_ftq` (`rd_icache`, `rd_align`) return an entry for an index given in the same cycle, with the s1 rewrite bypassed into it. Neither is one of the three boundary exceptions of "Unit boundaries" in the architecture document | the bank conflict would need the banks that training writes in the next cycle from `nfe_ctrl`, registered in `nfe_bpu`, and the BPU bench presents its writes in the cycle of the lookup they meet. The read ports would need `nfe_icache` and `nfe_align` to give the index a cycle early, so that the FTQ registers the entry and the s1 rewrite |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | the observation point `u_icache_fill_if` of the interface specification, which shows each fill buffer allocation with the FTQ entry of the allocating lookup, is not in the design | the harness cannot see which lookup allocated a read, so its check of `arprot` bit 0 falls back on the blocks of the read's line (see the weaknesses). `dv/harness/nfe_fill_monitor.sv` is built in, and the check takes the allocations from it, once `nfe_top` declares the instance |
@@ -254,6 +256,7 @@ runs, none of which fails a test:
 | training uses the FTQ metadata row read in the cycle before, so an entry must not be released in or before the cycle of its s1 write | the interface allows no such release, because a redirect or commit names a delivered micro-op; `a_train_meta_fresh` checks it in simulation, and the FTQ proofs cover only the read address, since the property with the s1 write did not finish an induction step in 5 minutes |
 | the micro-BTB keeps full 41-bit tags and targets | about 2,800 flops |
 | an inclusive redirect at a 32-bit instruction on the last parcel before a page end sets the entry's end one parcel past the block limit | no stage reads that end afterwards, since training uses the recorded redirect |
+| `tb-uoc` offers the stream stage a free count of 0 or 8 only | a variant that offered counts from 0 to 8 made seed 4 at 64 sets stream wrong micro-ops at cycle 12,819 on the stream stage of the release before, which was not analysed. The present stream stage passed seeds 1 to 6 at 64 sets with that variant on a scratch copy, which was not committed |
 | the harness commits a micro-op only after its successor is delivered | commits closer to delivery are not exercised at the top level |
 | the stop after a fault micro-op is checked at `u_uoc_wr_if` for streamed blocks, and for decoded blocks only when one of their micro-ops is presented | a decoded block written behind a fault and flushed by the redirect before it reaches the head is not seen by the harness, nor is a fault micro-op that an interrupt flushes before its delivery. The bound queue checker (`nfe_uopq_chk`) asserts that neither producer writes while the queue's own `open` is low, which does not catch an `open` that stays high after a fault |
 | without `u_icache_fill_if`, the harness takes every block of a read's line that was in fetch after the buffer's previous last beat as a possible allocating lookup, with every privilege that `priv_i` showed while the block was in fetch, and takes a block's lines from the page tables in memory and from every L2 TLB walk of its page since reset | a read first presented after a privilege change, whose line belongs to a block that the change flushed, is accepted with either privilege (44 of 1,446 reads on the seed 41 line, 16 of 299 on seed 34 and 12 of 130 on `priv_change_fills`). A read presented before the change is held to the privilege before it |
