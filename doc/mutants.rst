@@ -950,8 +950,11 @@ rows                   test                                           first fail
 ====================== ============================================== =========================================
 6, 12, 17              ``bpu-tb`` (was the harness)                   a return-stack snapshot (6, 17), the
                                                                       first block of the sequential case (12)
-31, 32, 35, 36, 37, 40 ``tb-uoc TB_UOC_SETS=16 TB_UOC_SEEDS=``        block 2 of the case misses (31, 32, 37,
-                       ``TB_UOC_CASES=uoc_incl_cross_line_evict``     40) or returns wrong micro-ops (35, 36)
+32, 35, 36, 37, 40     ``tb-uoc TB_UOC_SETS=16 TB_UOC_SEEDS=``        block 2 of the case misses (32, 37, 40)
+                       ``TB_UOC_CASES=uoc_incl_cross_line_evict``     or returns wrong micro-ops (35, 36)
+31                     ``tb-uoc TB_UOC_SETS=16``                      killed in 69 s; the case alone no longer
+                                                                      kills it since the chain masks stopped
+                                                                      waiting on the tag parity check
 34                     ``tb-uoc TB_UOC_SETS=16 TB_UOC_SEEDS=1         wrong micro-op in the random run of seed
                        TB_UOC_CASES=``                                1 at cycle 193
 42                     ``tb-uoc TB_UOC_SETS=16 TB_UOC_SEEDS=4         hit rate 66% in the loop run of seed 4,
