@@ -157,28 +157,38 @@ high and no mispredict.
 | block-start traps, exception and interrupt redirects at offset 0 with training caught up | result only | 435, 463 and 448 of 480 traps (`trap_block_starts`), of which the next entry's training step wrote an array in 252, 257 and 265, and 59 of 97 redirects at offset 0 (`exception_interrupt_block_start`) | `--elf obj/cases/trap_block_starts.elf --seed 1 --ready 100 --resolve 2:12 --expect-block-start-traps 350` and the two lines after it, `--elf obj/cases/exception_interrupt_block_start.elf --seed 9 --ready 100 --resolve 2:12 --interrupts 40 --debug-halts 10 --expect-block-start-traps 40` |
 | micro-op cache hits held behind a fault micro-op | result only | 83 held hits behind 84 fault micro-ops (`fault_hit_younger`, every one of them the first block of the hot code). With `uop_ready_i` high half of the time, 54 of the 83 were decided before the fault was delivered | `--elf obj/cases/fault_hit_younger.elf --seed 1 --expect-held-hits 70` and the line after it with `--ready 50` |
 | line and branch coverage of the RTL | 90% | 98.1% of lines and 96.7% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
-| synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -4,688.1 ps, 2,110,691 cells, 401,948 um2, 174 macros, 151,661 flop bits, measured on the release before this one, whose micro-op cache build, training, I-cache install and decode changes it does not contain (the synthesis of this release had not finished when it was submitted). Before the FTQ training metadata and the micro-op cache line metadata moved into register files, -4,435.7 ps, 2,626,954 cells, 462,803 um2, 142 macros, 221,981 flop bits, and before the bimodal base and the tagged tables did, -4,791.7 ps, 2,733,503 cells, 490,048 um2, 176 macros, 238,378 flop bits. All three worst paths run from a register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into the decision stage's way-clear register | `make synth` |
-| synthesis of each unit alone at the slow corner, 2.5 ns, with the boundary budgets | no negative slack | `nfe_ctrl` 874.3 ps (9,686 cells, 1,370 flop bits), `nfe_decode` -466.7 ps (93,042 cells, 6,272 flop bits), `nfe_ftq` -487.3 ps (243,171 cells, 24,515 flop bits, 8 macros), `nfe_bpu` -670.5 ps (142,423 cells, 19,389 flop bits, 66 macros). The FTQ bypass and the repair read meet their exception budgets with 80.3 and 145.5 ps to spare | `make synth UNIT=nfe_ctrl` and likewise for each unit |
+| synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -4,007.2 ps, 1,764,053 cells, 365,824 um2, 174 macros, 155,388 flop bits. At the start of this release's work, -5,900.4 ps, 2,274,288 cells, 416,925 um2, 174 macros, 154,244 flop bits. The worst path now runs inside the micro-op cache build, from its write-phase register through the tag search and line assembly to the metadata register files, and the worst input path from `satp_i` through the I-cache, the decision stage and the build to the same register files (-2,270.3 ps). No path leaves a register of the decision stage for `nfe_align` any more | `make synth` |
+| synthesis of each unit alone at the slow corner, 2.5 ns, with the boundary budgets | no negative slack | see the table below; `nfe_ctrl` and `nfe_itlb` meet it | `make synth UNIT=<module>` |
 | synthesis before the micro-op cache and the tagged tables were merged | no negative slack | worst setup slack -340.3 ps (from `satp_i` through the ITLB match into the I-cache PLRU state), 1,053,512 cells, 171,343 um2, 32 macros | `make synth` of an earlier release |
 
-`make synth` also prints cells, area, flop bits and macros per unit. The
-figures before the bimodal base and the tagged tables moved into register
-files, after that move, and after the FTQ training metadata and the micro-op
-cache line metadata moved too:
+`make synth` and `make synth UNIT=<module>` print cells, area, flop bits and
+macros per unit. The whole-design figures below are from `make synth` at the
+start of this release's work and at its end. The unit figures are the worst
+setup slack of each unit synthesized alone with the boundary budgets of
+`syn/unit.sdc` (40% of the cycle in the driving unit, 60% in the receiving
+one), before and after; a failing unit alone also fails on paths that the
+whole design would time differently. The after figures of `nfe_ctrl`,
+`nfe_ftq`, `nfe_bpu` and `nfe_itlb` were measured on their change before it
+was merged,
+and `nfe_uoc_tags` was not synthesized again.
 
-| unit | cells | area (um2) | flop bits | macros |
-| --- | --- | --- | --- | --- |
-| `u_uoc` | 1,287,674 / 1,287,776 / 941,538 | 237,100 / 237,073 / 197,558 | 87,008 / 87,008 / 47,408 | 60 / 60 / 84 |
-| `u_ftq` | 413,725 / 413,762 / 242,179 | 51,702 / 51,711 / 30,265 | 55,235 / 55,235 / 24,515 | 0 / 0 / 8 |
-| `u_uopq` | 346,123 / 338,654 / 338,654 | 40,454 / 39,037 / 39,045 | 17,304 / 17,304 / 17,304 | 0 / 0 / 0 |
-| `u_icache` | 317,077 / 317,017 / 317,600 | 62,308 / 62,316 / 62,323 | 31,042 / 31,042 / 31,042 | 16 / 16 / 16 |
-| `u_bpu` | 239,288 / 141,356 / 141,251 | 82,255 / 56,605 / 56,599 | 35,786 / 19,389 / 19,389 | 100 / 66 / 66 |
-| `u_decode` | 39,152 / 38,211 / 38,181 | 4,548 / 4,426 / 4,422 | 2,536 / 2,536 / 2,536 | 0 / 0 / 0 |
-| `u_align` | 32,468 / 32,351 / 33,620 | 3,688 / 3,649 / 3,770 | 1,574 / 1,574 / 1,574 | 0 / 0 / 0 |
-| `u_itlb` | 30,494 / 30,324 / 30,165 | 4,251 / 4,246 / 4,225 | 3,652 / 3,652 / 3,652 | 0 / 0 / 0 |
-| `u_decode_skid` | 16,414 / 16,414 / 16,414 | 2,326 / 2,326 / 2,326 | 2,896 / 2,896 / 2,896 | 0 / 0 / 0 |
-| `u_ctrl` | 9,401 / 9,402 / 9,402 | 1,252 / 1,252 / 1,252 | 1,345 / 1,345 / 1,345 | 0 / 0 / 0 |
-| top level | 1,687 / 1,687 / 1,687 | 164 / 164 / 164 | 0 / 0 / 0 | 0 / 0 / 0 |
+| unit | cells in the whole design, before / after | flop bits, before / after | alone, worst slack before / after (ps) | alone, cells after | worst path alone after |
+| --- | --- | --- | --- | --- | --- |
+| `nfe_uoc` (decision, stream, build, tags) | 1,025,848 / 802,535 | 47,413 / 47,366 | | | |
+| `nfe_uoc_decide` | | | -4,005.4 / -1,155.8 | 86,045 | launch start through the tag compare to the data macro read enables (input to output) |
+| `nfe_uoc_stream` | | | -768.8 / -941.4 | 229,370 | registered hit and macro outputs straight to the queue write |
+| `nfe_uoc_build` | | | -4,223.9 / -4,273.2 | 145,979 | tags of the target set through the write phase to the metadata write (input to output); -1,916.5 register to register |
+| `nfe_uoc_tags` | | | -559.4 / not run | 338,183 before | |
+| `nfe_icache` | 318,848 / 254,364 | 31,048 / 31,048 | -924.6 / -84.3 | 257,245 | final end through the tag stage outcome to the line report and the lookup |
+| `nfe_uopq` | 352,036 / 130,004 | 17,305 / 17,309 | -643.1 / -532.4 | 129,773 | `ev_full_o` and `uop_valid_o` from the redirect (input to output) |
+| `nfe_ftq` | 242,179 / 241,470 | 24,515 / 24,515 | -553.2 / -487.3 | 243,171 | the read ports of the next row |
+| `nfe_bpu` | 141,295 / 141,536 | 19,389 / 19,389 | -728.1 / -670.5 | 142,423 | BTB macro through the s1 override and the return-stack push to `s0_snap` |
+| `nfe_decode` | 85,779 / 91,314 | 5,075 / 6,272 | -467.1 / -466.7 | 93,042 | second stage (fusion, packing, carry merge) to `uop` |
+| `nfe_align` | 50,224 / 51,686 | 1,581 / 1,581 | -2,115.9 / -2,094.3 | 50,663 | block and decision inputs to the pop and the straddle report (input to output) |
+| `nfe_itlb` | 30,165 / 30,129 | 3,652 / 3,638 | -422.4 / +145.0 | 30,031 | |
+| `nfe_ctrl` | 9,696 / 9,700 | 1,370 / 1,370 | -31.0 / +874.3 | 9,686 | |
+| decode skid, then decode-side queue register | 16,414 / 9,423 | 2,896 / 2,900 | | | |
+| top level | 1,804 / 1,892 | 0 / 0 | | | |
 
 Prediction bubbles are counted by the harness from the observation points:
 the cycles without an s0 write between a taken block's s0 write and the s0
@@ -233,7 +243,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | micro-op cache hit rate 93.41% and 91.92% on the half-capacity kernels with random entry offsets (target 95%) | sets that the loop overfills, and a footprint of 4-instruction blocks that needs more lines than the cache has while a line holds micro-ops of one window only. No window of these kernels is built by two blocks, so the fill of a chain's last line leaves both figures unchanged. The 4-instruction figure was 92.16% while the build buffer took a decoder group in the cycle of its arrival, and the cycle that it now waits before its first line write cost it 1.23 points (90.93%); listed as failing runs |
 | micro-op cache hit rate 38.10% on `uoc_half_straight_head4` (`--elf obj/cases/uoc_half_straight_head4.elf --seed 1 --ready 100 --expect-hit-rate 95`, target 95%; the loop needs 289 lines) | every block of the loop falls through to the next, and a fall-through block after a decoded block that does not straddle into it is decoded too, so one miss takes the rest of a pass to the decoder. Looking such a block up at its start, once the straddle report of the decoded block is known, raised the figure to 90.02%, but failed the random run of seed 3 of `tb-uoc` at 64 and 16 sets: at cycle 136 block 35 at 0x2000 hit after the decoded block 34 and streamed the micro-ops of a window built at cycle 88 (0x688c0b03 at 0x2000) where the bench's model expects 0x7d41, with no fence, context change or I-cache report of that line between. Not analysed further, so the rule was not changed. In the 90.02% run the same nine blocks, all in sets 2 to 18 that hold three of the loop's windows of two lines, missed in every pass until cycle 8,500, because the fill of their window's last line did not take place and the append took a third way. Listed as a failing run |
 | sustained delivery of 3.57 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.61 on 128 blocks of 8 with gaps, two loops that do not fit the micro-op cache (targets 3.7 and 5.4) | the loops need 577 lines and 257 lines in 32 sets, of which at most 67% and 75% can stay resident, and the micro-op cache streamed 52% and 73% of their blocks. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
-| the whole design misses 400 MHz at the slow corner by 4,688.1 ps before placement, with 2,110,691 cells (`make synth`) | the timing of the merged design has not been worked on. The 20 worst endpoints all lie on paths from a register of the micro-op cache decision stage through the micro-op queue's ready and `nfe_align` back into that stage, and most cells are flop arrays behind wide multiplexers (micro-op cache tags, FTQ, micro-op queue, I-cache tags). The path from `satp_i` through the ITLB into the I-cache, the worst before the merge, is not among them. `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. The last run took 52 minutes (45 in Yosys) with the CI run beside it |
+| the whole design misses 400 MHz at the slow corner by 4,007.2 ps before placement, with 1,764,053 cells against a budget of 1.2 million (`make synth`) | the chain from the micro-op cache decision through `nfe_align` back into the decision stage is cut: the decision is registered before `nfe_align` reads it, the tag compare runs in the I-cache launch cycle, the coverage test is computed for all 16 ends, the stream stage selects from the held macro outputs, and the queue admits by credit from its own registers. What is left: the build's write phase searches the tags of its set, chooses append, skip and victim and assembles the line and its metadata in one cycle (-4,007.2 ps, and -4,273.2 ps alone); the decision stage, the stream stage and `nfe_align` still have paths from an input port to an output port (the launch start through the tag compare to the data macro read enables, the registered hit to the queue write, and the block and decision inputs to align's pop); the fetch replay is not built (see below); `nfe_decode`, `nfe_ftq`, `nfe_bpu`, `nfe_uopq` and `nfe_icache` miss by 84 to 670 ps alone. `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. The last run took 33 minutes beside other builds |
 | `nfe_decode`, `nfe_ftq` and `nfe_bpu` miss 400 MHz on their own at the slow corner by 466.7, 487.3 and 670.5 ps (`make synth UNIT=<module>`) | the second stage of `nfe_decode` (fusion, packing and the merge with the carry register) reaches `uop` about 470 ps after its 1,000 ps. The worst FTQ paths are the read ports of the next row. In `nfe_bpu` the return-stack snapshot of the s0 block takes the push or pop of the s1 block, so `s0_snap` waits on the BTB macro and the s1 override |
 | the micro-op cache build alone misses 400 MHz at the slow corner (`make synth UNIT=nfe_uoc_build`: worst slack -4,273.2 ps from `bc_tag_i` to `wr_meta_o`, register to output -3,489.9 ps, register to register -1,916.5 ps, 145,979 cells) | the write phase searches the tags of its set, decides append, skip and victim and assembles the line, its tag and its metadata row in one cycle, and `lock_ways_i`, `data_busy_i`, the I-cache report and the redirect gate the line write, clears, ageing and fill read in that cycle. The decoder groups, the block records and the macro outputs now reach registers only, with 860 ps or more of slack at the unit's input budget. Splitting the write phase needs a registered search and a registered line, with a check of the tags and locks that change between them, which has not been done |
 | the fetch replay on a micro-op cache data parity error is not built | a data parity error is still found beside the coverage test, over every stored micro-op of the lines a block uses, and turns the block into a miss that invalidates its window, so the parity check has not moved into the stream stage. The replay's priority against redirects, its directed cases (a replay meeting a back-end redirect in the same cycle and in the next), the `--parity-flips` run on streamed data that would exercise it, and the assertion that no micro-op of a block with a parity error reaches the queue are not written. Review findings R24 and R25 wait for it |
