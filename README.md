@@ -90,17 +90,12 @@ proof (540 s in `make formal`) and of a mutant's test run (`MUTANT_TIMEOUT`,
 proof).
 
 `.ci/run` on a clean clone of this release with an empty HOME, on the 8-core
-machine with a synthesis of the whole design running beside it, took 28.4
-minutes (1,706 s) and ended with 255 passed, 0 failed. The proofs, lint and
-elaboration took 2.6 minutes, and the parallel build ended at minute 9.5.
-Coverage ended at minute 19.6, the mutant table at 26.7 (106 killed, 5 proved
-equivalent, 4 surviving: the 2 waived rows and the listed rows 93 and 115, 0
-not run), `make test` at 28.2 and the sweeps at 28.4. The longest proof of
-`make formal` took 132 s, the longest harness run 273 s in `make test` and 479 s in the sweeps, the longest unit bench 1,126 s
-(`tb-ftq`) and the longest mutant row 424 s (the miter of row 107). The run
-before it, on the same machine and with the seed 41 sweep line not yet listed,
-took 30.6 minutes and failed that line in three sweep builds. The release
-before took 22.1 minutes with a synthesis beside it.
+machine with two small unit syntheses beside it, took 16.1 minutes (964 s)
+and ended with 262 passed, 0 failed. Coverage was 98.2% of lines and 96.7% of
+branches, and the mutant table ended with 114 killed, 5 proved equivalent and
+6 surviving (the 2 waived rows and the listed rows 143, 145, 148 and 150), 0
+not run. The release before took 28.4 minutes with a synthesis of the whole
+design beside it.
 
 | command | what it does |
 | --- | --- |
@@ -156,7 +151,7 @@ high and no mispredict.
 | lookups replayed by a BTB or indirect-table write | result only | 2 in 150 cycles with such a write (uoc_half), 34 in 797 (calltree), where 232 further lookups read a bimodal or tagged row in the cycle of its write | same lines |
 | block-start traps, exception and interrupt redirects at offset 0 with training caught up | result only | 435, 463 and 448 of 480 traps (`trap_block_starts`), of which the next entry's training step wrote an array in 252, 257 and 265, and 59 of 97 redirects at offset 0 (`exception_interrupt_block_start`) | `--elf obj/cases/trap_block_starts.elf --seed 1 --ready 100 --resolve 2:12 --expect-block-start-traps 350` and the two lines after it, `--elf obj/cases/exception_interrupt_block_start.elf --seed 9 --ready 100 --resolve 2:12 --interrupts 40 --debug-halts 10 --expect-block-start-traps 40` |
 | micro-op cache hits held behind a fault micro-op | result only | 83 held hits behind 84 fault micro-ops (`fault_hit_younger`, every one of them the first block of the hot code). With `uop_ready_i` high half of the time, 54 of the 83 were decided before the fault was delivered | `--elf obj/cases/fault_hit_younger.elf --seed 1 --expect-held-hits 70` and the line after it with `--ready 50` |
-| line and branch coverage of the RTL | 90% | 98.1% of lines and 96.7% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
+| line and branch coverage of the RTL | 90% | 98.2% of lines and 96.7% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
 | synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -4,007.2 ps, 1,764,053 cells, 365,824 um2, 174 macros, 155,388 flop bits. At the start of this release's work, -5,900.4 ps, 2,274,288 cells, 416,925 um2, 174 macros, 154,244 flop bits. The worst path now runs inside the micro-op cache build, from its write-phase register through the tag search and line assembly to the metadata register files, and the worst input path from `satp_i` through the I-cache, the decision stage and the build to the same register files (-2,270.3 ps). No path leaves a register of the decision stage for `nfe_align` any more | `make synth` |
 | synthesis of each unit alone at the slow corner, 2.5 ns, with the boundary budgets | no negative slack | see the table below; `nfe_ctrl` and `nfe_itlb` meet it | `make synth UNIT=<module>` |
 | synthesis before the micro-op cache and the tagged tables were merged | no negative slack | worst setup slack -340.3 ps (from `satp_i` through the ITLB match into the I-cache PLRU state), 1,053,512 cells, 171,343 um2, 32 macros | `make synth` of an earlier release |
