@@ -351,10 +351,13 @@ port                        width meaning
 =========================== ===== ================================================
 
 One walk is outstanding at a time. The request holds its VPN and ASID until
-``tlb_req_ready_i``. The walker takes the root table from ``satp_i`` in the
-cycle it accepts the request, so a walk and the ASID it is installed under
-always belong to the same context. The response comes one or more cycles after the request
-was accepted, always accepted, with no ready. The walker uses the root table of
+``tlb_req_ready_i``, also when ``satp_i`` changes meanwhile. The walker takes
+the root table from ``satp_i`` in the cycle it accepts the request. When
+``satp_i`` in that cycle is not in Sv39 mode or holds another ASID than the
+request, the ITLB keeps nothing of the walk, neither the leaf nor a fault, and
+the fetch that needed it walks again. An entry or a fault is therefore always
+kept under the ASID whose tables were walked. The response comes one or more
+cycles after the request was accepted, always accepted, with no ready. The walker uses the root table of
 ``satp_i`` and reports a page fault for an invalid PTE, a reserved W-without-R
 leaf, a non-leaf PTE at level 0 and a misaligned superpage. It reports the leaf
 as found, and the ITLB checks permissions on every fetch: X must be set, A must
@@ -493,9 +496,9 @@ cause meaning                      PC and trap value
 12    instruction page fault       PC of the instruction, trap value the address of its first parcel that faulted
 ===== ============================ ==========================================================
 
-A 32-bit instruction whose second parcel lies on a page that faults, or that
-the PMP denies, therefore has the PC of its first parcel and the address of the
-second page as trap value.
+A 32-bit instruction whose second parcel faults, on a page that faults or that
+the PMP denies or at or above 2^40 without translation, therefore has the PC of
+its first parcel and PC + 2, the 64-bit sum, as trap value.
 
 Fetch blocks
 ------------
