@@ -75,7 +75,9 @@ order, and the micro-op queue is told that it is complete.
 A branch that the limit of its block would cut is never stored in a BTB slot.
 Training sets the entry's fall-through point at the branch's first parcel
 instead, so the branch starts the next block. A branch that straddles a page is
-never predicted taken and is resolved by the back end.
+never predicted taken. How such a branch, and any other that continues into the
+next block, is resolved is given under Predecode corrections in the interface
+specification.
 
 Prediction
 ----------
@@ -394,12 +396,12 @@ six instructions per cycle to the decoder. It computes every direct target with
 exact 41-bit Sklansky parallel-prefix adders, as in Section 3.2.2 of
 "Approximate CPU Design for IoT End-Devices with Learning Capabilities" with
 none of its approximation. It requests a predecode correction when a direct
-jump or call was not predicted taken, when the predicted taken slot holds no
-branch, when a direct target is wrong, and when a predicted taken block ends in
-the middle of an instruction. The last case includes a block whose taken end
-falls on the tail parcel of an instruction that began in the previous block.
-That block is cut after the tail and falls through, so the correction names
-offset 0.
+jump or call within the block was not predicted taken, when the predicted taken
+slot holds no branch, when a direct target is wrong, and when a predicted taken
+block ends in the middle of an instruction. The last case includes a block
+whose taken end falls on the tail parcel of an instruction that began in the
+previous block. That block is cut after the tail and falls through, so the
+correction names offset 0.
 
 The final prediction of each block is read from the FTQ when the block leaves
 the I-cache tag stage and is held in a small queue beside the I-cache output
@@ -541,7 +543,7 @@ Timing
 ~~~~~~
 
 The credit compare is an exception to the rule for signals between units (see
-Memories and timing). The path starts at the queue flops (``expect_idx``,
+Unit boundaries). The path starts at the queue flops (``expect_idx``,
 ``free``, ``open``) and the producer registers, runs through the producer's
 compare to its ``valid`` and ends at the entry enables, pointers and counts of
 the queue. The producer has 60% of the cycle for the compare and the write
@@ -686,12 +688,10 @@ for a block of more than eight micro-ops. A hit may reach the queue before
 ``nfe_align`` takes the block, since the queue admits blocks in FTQ order. Hits
 are numbered as they are decided, and a predecode correction keeps the hits
 that ``nfe_align`` has taken. Consecutive hits leave at one block per cycle
-while each reads other macros or the same rows as the hits before it, which
-holds for blocks that fill whole windows or share them, because consecutive
-windows sit in different banks. A hit waits behind older decoded blocks
-without stopping the decisions of the misses before it, but it holds its
-macros meanwhile, so a later hit that needs another row of one of them waits
-for it.
+while each reads other macros or the same rows as the hits before it. A hit
+waits behind older decoded blocks without stopping the decisions of the misses
+before it, but it holds its macros meanwhile, so a later hit that needs another
+row of one of them waits for it.
 
 Build
 ~~~~~
@@ -787,28 +787,9 @@ stream stage that ``nfe_align`` took before the corrected block.
 Fetch-side handshake
 ~~~~~~~~~~~~~~~~~~~~
 
-The micro-op cache talks to the fetch path through three interfaces.
+The micro-op cache talks to the fetch path and the micro-op queue through the
+interfaces below.
 
-interface                        direction                   contents
-================================ =========================== ==============================================
-``nfe_uoc_lookup_if``            ``nfe_icache`` to ``nfe_uoc`` every block in the cycle it leaves the I-cache
-                                                             tag stage (``valid``), with its FTQ index,
-                                                             start, final prediction, fault, translation
-                                                             (translated, ASID, page level, global) and
-                                                             the set and way of the one or two lines that
-                                                             hold it
-``nfe_uoc_align_if`` (``dec_*``) ``nfe_uoc`` to ``nfe_align`` the path of each looked-up block, in fetch
-                                                             order: ``dec_hit`` (streamed by the micro-op
-                                                             cache) and ``dec_skip`` (first parcel is the
-                                                             tail of an instruction streamed with the
-                                                             previous block); ``dec_pop`` takes it
-``nfe_uoc_align_if`` (``str_*``) ``nfe_align`` to ``nfe_uoc`` for each decoded block, whether its last
-                                                             instruction continues in the next block
-``nfe_uop_wr_if`` (monitor)      decoder output              decoded micro-ops as the decode-side register
-                                                             accepts them, which the build buffer collects
-``nfe_uopq_wr_if`` (producer)    ``nfe_uoc`` to ``nfe_uopq`` streamed micro-ops, up to eight per cycle
-================================ =========================== ==============================================
-=======
 ==================================== =============================== ================================================
 interface                            direction                       contents
 ==================================== =============================== ================================================
@@ -985,6 +966,9 @@ decode                                                5 and 6
 queue head on a miss                                  7
 ===================================================== ===============================================
 
+These cycles hold with the block's lines in the I-cache and its translation in
+the ITLB.
+
 Unit boundaries
 ---------------
 
@@ -993,11 +977,11 @@ rule for the signals between units. Such a signal may take 40% of the cycle
 (1,000 ps) in the unit that drives it, from a flop or macro output to the
 output port, and 60% (1,500 ps) in the unit that receives it, from the input
 port to a flop or macro pin, so no unit has a combinational path from an input
-port to an output port. The exceptions are the three paths of the first table
-below and the fetch-side paths of the second. Each has a
-budget on both sides, which add up to one cycle at most, and is also listed
-in ``syn/units/<module>.sdc`` of the unit it passes, which sets the delays of
-its ports.
+port to an output port. The exceptions are the credit compare of the micro-op
+queue (see Micro-op queue) and the fetch-side paths of the table below. Each
+has a budget on both sides, which add up to one cycle at most, and is also
+listed in ``syn/units/<module>.sdc`` of the unit it passes, which sets the
+delays of its ports.
 
 A unit that can stop a sender drives its ready from a flop and takes a
 transfer that arrives in the cycle after ready fell into a skid register, as
@@ -1014,7 +998,6 @@ its training hold alone and the FTQ trains only a valid entry, and
 ``nfe_ftq`` drives ``ev_full_o`` without the debug halt, which ``nfe_ctrl``
 applies to the event.
 
-=================================== ================ ================ ============================
 The fetch side has the exceptions below, with the time in ps that each unit
 on the path may take. A path of a bypass from s0 or s1 into the fetch side
 takes its whole budget within one cycle.

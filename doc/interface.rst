@@ -25,7 +25,8 @@ parameter       default range      meaning
 
 An FTQ index is carried on 6 bits at every port whatever ``FTQ_DEPTH`` is. Its
 value is always below ``FTQ_DEPTH``. Entries are used in ring order, so the
-entry after ``FTQ_DEPTH - 1`` is entry 0.
+entry after ``FTQ_DEPTH - 1`` is entry 0. The first block after reset takes
+entry 0.
 
 Addresses
 ---------
@@ -62,10 +63,13 @@ port              dir   width    meaning
 The CSR inputs may change at any time. The back end sends a context-change
 redirect after every write to satp, pmpcfg or pmpaddr and after every xRET, and
 the inputs hold their new values by the cycle in which that redirect is
-registered. Blocks fetched after the redirect use the new values.
+registered. Blocks fetched after the redirect use the new values. Micro-ops
+presented between a change and its redirect are flushed by it, and their
+contents are not defined.
 
-Fetch starts one cycle after ``enable_i`` is first seen high out of reset.
-Lowering ``enable_i`` later has no effect until the next reset.
+``boot_addr_i`` is sampled in the first cycle in which ``enable_i`` is seen
+high out of reset, and fetch starts one cycle later. Lowering ``enable_i``
+later has no effect until the next reset.
 
 PMP check
 ~~~~~~~~~
@@ -143,10 +147,11 @@ port                    width meaning
 ======================= ===== ========================================================
 
 ``uop_pred_taken_o`` and ``uop_pred_target_o`` are meaningful on the last
-micro-op of a block only and are 0 on every other micro-op. A fetch block that
-contains no instruction start delivers no micro-op. The parcel offset is
-counted in 2-byte parcels from the start of the block, so the PC of a micro-op
-is the block start plus twice its offset.
+micro-op of a block only and are 0 on every other micro-op. On a fault
+micro-op they are not defined. A fetch block that contains no instruction
+start delivers no micro-op. The parcel offset is counted in 2-byte parcels from
+the start of the block, so the PC of a micro-op is the block start plus twice
+its offset.
 
 Redirect
 ~~~~~~~~
@@ -234,6 +239,11 @@ the next block start otherwise, and the length field is that of the named
 instruction (16 bits for the last two rows). A correction for a block that an
 applied redirect flushes is dropped.
 
+A direct jump or call that continues into the next block raises no correction
+and is resolved by the back end. Where a predicted taken end falls on the first
+parcel of a 32-bit direct jump or call, the fourth row (taken end on the first
+parcel of a 32-bit instruction) applies, not the first.
+
 Commit
 ~~~~~~
 
@@ -295,7 +305,10 @@ may return in any order and interleave. ``m_axi_rready_o`` is high in every
 cycle out of reset except the first. ``m_axi_arvalid_o``, once high, stays high
 with the same address and ID until ``m_axi_arready_i``. A SLVERR or DECERR on
 any beat makes the whole line an error. The line is not installed, and a demand
-fetch waiting for it receives an instruction access fault.
+fetch waiting for it receives an instruction access fault. The fault falls on
+the first instruction of the block that has a parcel on that line, with the
+address of that parcel as trap value, and the older instructions of the block
+are delivered.
 
 A line is read once while a read of it is outstanding, so two reads in flight
 never carry the same address. The fill of a line completes on AXI even when the
@@ -381,8 +394,11 @@ bit   event                    counted cycle
 3     UOC miss                 a block goes through the decoder (``dec_pop`` without ``dec_hit``)
 4     override bubble          s1 overrides the s0 prediction
 5     predecode correction     a correction is applied
-6     redirect recovery        between a registered redirect and the next delivered micro-op
-7     FTQ full                 prediction stalls on a full FTQ, not counted during a debug halt
+6     redirect recovery        counted in the cycle in which a redirect or predecode correction
+                               is applied and in every later cycle until a micro-op transfers,
+                               that cycle excluded
+7     FTQ full                 prediction stalls on a full FTQ, also in the cycle in which a
+                               redirect is applied, not counted during a debug halt
 8     queue full               a producer holds a group of the block the queue expects and the
                                queue's free entries do not cover it
 ===== ======================== ====================================================
@@ -725,16 +741,17 @@ Training
 ~~~~~~~~
 
 The training pointer visits committed entries in order, one per cycle at most.
-The training step of the entry taken in cycle t writes the BTB, bimodal,
-tagged and indirect arrays in cycle t + 2, one cycle later for each cycle in
-which training is held in between (see below). A lookup launched in a cycle
-after the write sees it. Every write of one step lies in the bank S[6:5] of its
-block. When a cycle holds a BTB or indirect-table write and a lookup of the
-same bank, the writes of that cycle are done and the lookup is launched again
-in the next cycle. A bimodal or tagged-table write never delays a lookup. A
-lookup launched in the cycle of such a write reads every counter and entry as
-it was before that write, including the one being written. The launch cycle
-of a block is the cycle before its final prediction.
+An entry released by a commit or redirect presented in cycle c can be taken
+from cycle c + 2. The training step of the entry taken in cycle t writes the
+BTB, bimodal, tagged and indirect arrays in cycle t + 2, one cycle later for
+each cycle in which training is held in between (see below). A lookup launched
+in a cycle after the write sees it. Every write of one step lies in the bank
+S[6:5] of its block. When a cycle holds a BTB or indirect-table write and a
+lookup of the same bank, the writes of that cycle are done and the lookup is
+launched again in the next cycle. A bimodal or tagged-table write never delays
+a lookup. A lookup launched in the cycle of such a write reads every counter
+and entry as it was before that write, including the one being written. The
+launch cycle of a block is the cycle before its final prediction.
 
 The first lookup after a redirect takes precedence. When a redirect other
 than a debug halt is applied in cycle r, and the writes due in cycle r + 1
