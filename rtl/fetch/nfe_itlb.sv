@@ -50,6 +50,7 @@ module nfe_itlb
   logic [ASID_W-1:0] walk_asid_q;
   logic walk_fenced_q;
   logic walk_stale_q;
+  logic walk_foreign_q;
 
   logic record_valid_q;
   logic [VPN_W-1:0] record_vpn_q;
@@ -61,6 +62,7 @@ module nfe_itlb
   logic walk_fault;
   logic walk_install;
   logic walk_record;
+  logic walk_foreign;
 
   // context
   logic translate;
@@ -246,9 +248,13 @@ module nfe_itlb
       !fetch_answer_q.hit && !redirect.valid;
   assign walk_resp = (walk_q == WALK_WAIT) && l2tlb.resp_valid;
   assign walk_fault = l2tlb.resp_page_fault || l2tlb.resp_access_fault;
-  assign walk_install = walk_resp && !walk_fault && !walk_fenced_q && !sfence;
-  assign walk_record = walk_resp && walk_fault && !walk_fenced_q && !walk_stale_q &&
-      !redirect.valid;
+  assign walk_install = walk_resp && !walk_fault && !walk_fenced_q && !walk_foreign_q && !sfence;
+  assign walk_record = walk_resp && walk_fault && !walk_fenced_q && !walk_foreign_q &&
+      !walk_stale_q && !redirect.valid;
+
+  // the walker takes its root from satp in the acceptance cycle, so a walk accepted under
+  // another mode or ASID than its request is neither installed nor recorded
+  assign walk_foreign = (csr.satp[63:60] != SATP_SV39) || (asid != walk_asid_q);
 
   assign l2tlb.req_valid = (walk_q == WALK_REQ) && !rst_i;
   assign l2tlb.req_vpn = walk_vpn_q;
@@ -263,6 +269,7 @@ module nfe_itlb
       walk_asid_q <= '0;
       walk_fenced_q <= 1'b0;
       walk_stale_q <= 1'b0;
+      walk_foreign_q <= 1'b0;
     end else begin
       case (walk_q)
         WALK_IDLE: begin
@@ -272,10 +279,14 @@ module nfe_itlb
             walk_asid_q <= asid;
             walk_fenced_q <= 1'b0;
             walk_stale_q <= 1'b0;
+            walk_foreign_q <= 1'b0;
           end
         end
         WALK_REQ: begin
-          if (l2tlb.req_ready) walk_q <= WALK_WAIT;
+          if (l2tlb.req_ready) begin
+            walk_q <= WALK_WAIT;
+            walk_foreign_q <= walk_foreign;
+          end
         end
         default: begin
           if (l2tlb.resp_valid) walk_q <= WALK_IDLE;
