@@ -127,7 +127,7 @@ tb-sklansky: $(TB_BUILD)/sklansky/Vtb_nfe_sklansky_add
 	  && echo "tb-sklansky: PASS" || { echo "tb-sklansky: FAIL (see $(TB_BUILD)/sklansky/run.log)"; exit 1; }
 
 # directed benches of single units, against the whole RTL file list
-TB_DIRECTED := tb_itlb_miss_event tb_itlb_pmp tb_ubtb_victim
+TB_DIRECTED := tb_itlb_miss_event tb_itlb_pmp tb_itlb_asid tb_ubtb_victim
 .PHONY: tb-directed
 
 $(TB_BUILD)/directed/%.built: dv/tb/directed/%.sv $(shell grep -hv '^-f' rtl/*.f)
