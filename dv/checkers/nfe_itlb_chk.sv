@@ -9,6 +9,9 @@ module nfe_itlb_chk
     input logic [VPN_W-1:0] req_vpn_i,
     input logic [ASID_W-1:0] req_asid_i,
     input logic resp_valid_i,
+    input logic [63:0] satp_i,
+    input logic install_i,
+    input logic record_i,
 
     input logic fetch_req_i,
     input logic fetch_hit_i,
@@ -126,6 +129,24 @@ module nfe_itlb_chk
   resp_expected :
   assert property (@(posedge clk_i) disable iff (rst_i) resp_valid_i && !rst_q |-> outstanding_q);
 
+  // the walker reads satp in the acceptance cycle
+  logic foreign_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      foreign_q <= 1'b0;
+    end else if (req_valid_i && req_ready_i) begin
+      foreign_q <= (satp_i[63:60] != SATP_SV39) || (satp_i[59:44] != req_asid_i);
+    end
+  end
+
+  foreign_walk_dropped :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    resp_valid_i && outstanding_q && foreign_q |-> !install_i && !record_i);
+
+  foreign_walk_seen :
+  cover property (@(posedge clk_i) disable iff (rst_i) resp_valid_i && outstanding_q && foreign_q);
+
   quiet_in_reset :
   assert property (@(posedge clk_i) rst_i || rst_q |-> !req_valid_i);
 
@@ -163,6 +184,9 @@ bind nfe_itlb nfe_itlb_chk u_itlb_chk (
     .req_vpn_i(l2tlb.req_vpn),
     .req_asid_i(l2tlb.req_asid),
     .resp_valid_i(l2tlb.resp_valid),
+    .satp_i(csr.satp),
+    .install_i(walk_install),
+    .record_i(walk_record),
     .fetch_req_i(fetch_port.req),
     .fetch_hit_i(fetch_port.hit),
     .fetch_fault_i(fetch_port.fault),
