@@ -4,6 +4,12 @@ module nfe_fetch_smoke_tb;
   localparam int unsigned RING = 64;
   localparam paddr_t ERROR_BASE = 40'h7040;
   localparam paddr_t FAULT_PAGE = 40'h9000;
+  // two sv39 spaces, the first mapping every page onto itself and the second onto other frames
+  localparam logic [43:0] ROOT_B = 44'h80b;
+  localparam logic [PPN_W-1:0] FRAME_B = 28'h100;
+  localparam logic [63:0] SATP_A = {SATP_SV39, 16'h00f1, 44'h0};
+  localparam logic [63:0] SATP_B = {SATP_SV39, 16'h005f, ROOT_B};
+  localparam vaddr_t HIGH_BLOCK = 41'h1ff_fff1_0170;
 
   logic clk_i;
   logic rst_i;
@@ -132,15 +138,28 @@ module nfe_fetch_smoke_tb;
     else if (fetch_adv && prefetched <= fetched) prefetched <= fetched + 1;
   end
 
+  function automatic logic [PPN_W-1:0] frame(logic [43:0] root, logic [VPN_W-1:0] vpn);
+    return (root == ROOT_B) ? PPN_W'(vpn) ^ FRAME_B : PPN_W'(vpn);
+  endfunction
+
+  // physical address of a block in the current context
+  function automatic paddr_t physical(vaddr_t start);
+    if (u_csr_if.priv == PRIV_M || u_csr_if.satp[63:60] != SATP_SV39) return paddr_t'(start);
+    return {frame(u_csr_if.satp[43:0], start[38:12]), start[11:0]};
+  endfunction
+
   // expected blocks in order
   typedef struct {
     int unsigned index;
     vaddr_t start;
+    paddr_t base;
     logic [OFF_W-1:0] last;
   } expect_t;
   expect_t expected[$];
   int unsigned delivered;
   int unsigned faults_seen;
+  int unsigned unchecked;
+  logic window;
 
   task automatic push_block(vaddr_t start, int unsigned last);
     expect_t item;
@@ -148,6 +167,7 @@ module nfe_fetch_smoke_tb;
     ring_end[written%RING] = OFF_W'(last);
     item.index = written;
     item.start = start;
+    item.base = physical(start);
     item.last = OFF_W'(last);
     expected.push_back(item);
     written = written + 1;
@@ -192,7 +212,10 @@ module nfe_fetch_smoke_tb;
                    u_blk_if.ftq_idx, u_blk_if.start, item.index % RING, item.start);
           errors++;
         end
-        if (item.start[PA_W-1:12] == FAULT_PAGE[PA_W-1:12] && u_csr_if.priv != PRIV_M) begin
+        // between a satp change and its redirect the blocks may come from either space
+        if (window) begin
+          unchecked++;
+        end else if (item.start[PA_W-1:12] == FAULT_PAGE[PA_W-1:12] && u_csr_if.priv != PRIV_M) begin
           faults_seen++;
           if (!u_blk_if.fault || u_blk_if.cause != EXC_INSTR_PAGE_FAULT || u_blk_if.fault_off != 0) begin
             $display("%0d: expected page fault at %h", cycle, item.start);
@@ -215,7 +238,7 @@ module nfe_fetch_smoke_tb;
         end else begin
           for (int i = 0; i <= int'(item.last); i++) begin
             logic [15:0] want;
-            want = parcel(paddr_t'(item.start) + paddr_t'(2 * i), version);
+            want = parcel(item.base + paddr_t'(2 * i), version);
             if (u_blk_if.data[16*i+:16] != want) begin
               $display("%0d: block %h parcel %0d got %h expected %h", cycle, item.start, i,
                        u_blk_if.data[16*i+:16], want);
@@ -302,13 +325,21 @@ module nfe_fetch_smoke_tb;
     end
   end
 
-  // l2 tlb: identity map, leaf executable, one page faults
+  // l2 tlb: the root of satp in the acceptance cycle picks the frames, leaf executable, one page
+  // faults, ready optionally held or random
   int unsigned walk_due;
   logic walk_busy;
   logic [VPN_W-1:0] walk_vpn;
+  logic [43:0] walk_root;
   int unsigned walks;
+  int unsigned foreign_walks;
+  logic tlb_hold;
+  int unsigned tlb_ready_percent;
+  logic tlb_chance;
 
-  assign u_l2tlb_if.req_ready = !walk_busy;
+  assign u_l2tlb_if.req_ready = !walk_busy && !tlb_hold && tlb_chance;
+
+  always @(posedge clk_i) tlb_chance <= $urandom_range(99) < tlb_ready_percent;
 
   always @(posedge clk_i) begin
     if (rst_i) begin
@@ -316,15 +347,18 @@ module nfe_fetch_smoke_tb;
       u_l2tlb_if.resp_valid <= 1'b0;
     end else begin
       u_l2tlb_if.resp_valid <= 1'b0;
-      if (u_l2tlb_if.req_valid && !walk_busy) begin
+      if (u_l2tlb_if.req_valid && u_l2tlb_if.req_ready) begin
         walk_busy <= 1'b1;
         walk_vpn  <= u_l2tlb_if.req_vpn;
+        walk_root <= u_csr_if.satp[43:0];
         walk_due  <= cycle + 6;
         walks++;
+        if (u_csr_if.satp[63:60] != SATP_SV39 || u_csr_if.satp[59:44] != u_l2tlb_if.req_asid)
+          foreign_walks++;
       end else if (walk_busy && cycle >= walk_due) begin
         walk_busy <= 1'b0;
         u_l2tlb_if.resp_valid <= 1'b1;
-        u_l2tlb_if.resp_ppn <= PPN_W'(walk_vpn);
+        u_l2tlb_if.resp_ppn <= frame(walk_root, walk_vpn);
         u_l2tlb_if.resp_level <= 2'd0;
         u_l2tlb_if.resp_perm <= 8'b0100_1001;
         u_l2tlb_if.resp_page_fault <= walk_vpn == VPN_W'(FAULT_PAGE[38:12]);
@@ -343,6 +377,35 @@ module nfe_fetch_smoke_tb;
     u_redirect_if.valid = 1'b0;
     expected.delete();
     written = fetched;
+    window  = 1'b0;
+  endtask
+
+  // satp changes in the cycle in which the context-change redirect is registered
+  task automatic switch_with_redirect(logic [63:0] satp);
+    @(negedge clk_i);
+    u_csr_if.satp = satp;
+    window = 1'b1;
+    u_redirect_if.valid = 1'b1;
+    u_redirect_if.cause = CAUSE_CONTEXT;
+    tlb_hold = 1'b0;
+    @(negedge clk_i);
+    u_redirect_if.valid = 1'b0;
+    expected.delete();
+    written = fetched;
+    window  = 1'b0;
+  endtask
+
+  task automatic wait_walk();
+    int unsigned waited;
+    waited = 0;
+    do begin
+      @(negedge clk_i);
+      waited++;
+    end while (!u_l2tlb_if.req_valid && waited < 2000);
+    if (!u_l2tlb_if.req_valid) begin
+      $display("%0d: no walk request", cycle);
+      errors++;
+    end
   endtask
 
   task automatic drain(int unsigned limit);
@@ -384,6 +447,11 @@ module nfe_fetch_smoke_tb;
     fetched = 0;
     prefetched = 0;
     ready_percent = 100;
+    window = 1'b0;
+    unchecked = 0;
+    foreign_walks = 0;
+    tlb_hold = 1'b0;
+    tlb_ready_percent = 100;
     rst_i = 1'b1;
     repeat (4) @(posedge clk_i);
     @(negedge clk_i);
@@ -482,6 +550,61 @@ module nfe_fetch_smoke_tb;
     sequential(41'h1000, 4);
     drain(2000);
 
+    // satp moves to the other space one cycle after a walk starts and the walk waits for ready,
+    // then the page is fetched in both spaces
+    @(negedge clk_i);
+    u_csr_if.satp = SATP_A;
+    redirect(CAUSE_CONTEXT);
+    tlb_hold = 1'b1;
+    push_block(HIGH_BLOCK, 32'(block_limit(HIGH_BLOCK)) - 1);
+    wait_walk();
+    u_csr_if.satp = SATP_B;
+    window = 1'b1;
+    repeat (3) @(negedge clk_i);
+    tlb_hold = 1'b0;
+    repeat (17) @(negedge clk_i);
+    redirect(CAUSE_CONTEXT);
+    push_block(HIGH_BLOCK, 32'(block_limit(HIGH_BLOCK)) - 1);
+    drain(2000);
+    @(negedge clk_i);
+    u_csr_if.satp = SATP_A;
+    redirect(CAUSE_CONTEXT);
+    push_block(HIGH_BLOCK, 32'(block_limit(HIGH_BLOCK)) - 1);
+    drain(2000);
+
+    // satp changes in the redirect cycle while the walk of the old space waits for ready
+    tlb_hold = 1'b1;
+    push_block(HIGH_BLOCK + 41'h1000, 15);
+    wait_walk();
+    repeat (2) @(negedge clk_i);
+    switch_with_redirect(SATP_B);
+    push_block(HIGH_BLOCK + 41'h1000, 15);
+    drain(2000);
+    @(negedge clk_i);
+    u_csr_if.satp = SATP_A;
+    redirect(CAUSE_CONTEXT);
+    push_block(HIGH_BLOCK + 41'h1000, 15);
+    drain(2000);
+
+    // random ready of the l2 tlb and context changes with walks in flight. Every other round
+    // starts with an sfence.vma, so that its blocks walk again and the next round fetches the
+    // same pages in the other space.
+    tlb_ready_percent = 60;
+    for (int round = 0; round < 16; round++) begin
+      vaddr_t base;
+      base = (HIGH_BLOCK & ~41'hfff) + vaddr_t'((round / 2 % 3) * 'h1000);
+      if (round % 2 == 0) redirect(CAUSE_SFENCE_VMA);
+      random_blocks(base, 10);
+      repeat ($urandom_range(8)) @(negedge clk_i);
+      u_csr_if.satp = (round % 2 == 0) ? SATP_B : SATP_A;
+      window = 1'b1;
+      repeat ($urandom_range(17)) @(negedge clk_i);
+      redirect(CAUSE_CONTEXT);
+      random_blocks(base, 10);
+      drain(5000);
+    end
+    tlb_ready_percent = 100;
+
     repeat (100) @(posedge clk_i);
     if (inval_all_count == 0) begin
       $display("fence.i was never reported on inval");
@@ -489,6 +612,8 @@ module nfe_fetch_smoke_tb;
     end
     $display("blocks %0d, faults %0d, reads %0d, walks %0d, inval all %0d, lines %0d", delivered,
              faults_seen, ar_count, walks, inval_all_count, inval_line_count);
+    $display("%0d blocks unchecked beside a satp change, %0d walks under another context",
+             unchecked, foreign_walks);
     if (errors == 0) $display("PASS fetch smoke");
     else $display("FAIL fetch smoke: %0d errors", errors);
     $finish;
