@@ -304,7 +304,9 @@ privilege change arrive with a redirect, which flushes every block in flight.
 Only the fetch port sends misses to the L2 TLB, one at a time, from the
 registered answer. A lookup in the cycle of an install starts no walk, because
 it cannot see the entry being written. A walk outstanding at an SFENCE.VMA is
-not installed.
+not installed. The mode and ASID of ``satp_i`` are compared with the request's
+in the cycle the walker accepts it, and a walk accepted under another context
+is neither installed nor recorded as a fault, so the fetch walks again.
 
 ``nfe_icache`` is 32 KiB, 8-way, with 64 sets of 64-byte lines, virtually
 indexed by address bits 11 to 6 and physically tagged. Tags and valid bits are
