@@ -168,6 +168,7 @@ struct State {
   uint64_t ar_since = 0;
   bool walk_open = false;
   std::vector<uint64_t> icache_cycles, itlb_cycles, redirect_cycles, applied_cycles, reset_cycles;
+  std::vector<uint64_t> uoc_miss_cycles;
   std::vector<size_t> first_read_after_reset;
   bool expect_first_read = true;
 
@@ -576,6 +577,7 @@ void events_observe(const Ports &ports, uint64_t cycle) {
   // micro-op cache miss, bit-exact where the observation point exists
   if (s.uoc_present) {
     bool miss = s.dec_pop && !s.dec_hit;
+    if (miss) state.uoc_miss_cycles.push_back(at);
     state.counted[EV_UOC] += miss;
     note(EV_UOC, at, miss, seen[EV_UOC], false);
     state.pops += s.dec_pop;
@@ -777,6 +779,14 @@ bool uoc_hit_latency(uint64_t &worst, uint64_t &count) {
   if (!state.uoc_present) return false;
   worst = state.latency_hit.max;
   count = state.latency_hit.count + state.latency_walk.count;
+  return true;
+}
+
+bool uoc_misses_in(uint64_t from, uint64_t to, uint64_t &count, uint64_t &first) {
+  if (!state.uoc_present) return false;
+  count = count_in(state.uoc_miss_cycles, from, to);
+  auto found = std::lower_bound(state.uoc_miss_cycles.begin(), state.uoc_miss_cycles.end(), from);
+  first = count ? *found : 0;
   return true;
 }
 

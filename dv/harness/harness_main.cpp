@@ -42,7 +42,7 @@ void usage() {
                "                   [--max-cycles C] [--interrupts N] [--debug-halts N] [--axi-errors N]\n"
                "                   [--reset-at C1,C2,...] [--parity-flips N] [--upc-target X] [--quiet]\n"
                "                   [--fill-at-redirect] [--uoc-parity-flips N] [--expect-delivery UOPS]\n"
-               "                   [--expect-hit-rate PERCENT] [--expect-hit-latency CYCLES]\n"
+               "                   [--expect-hit-rate PERCENT] [--expect-hit-latency CYCLES] [--expect-no-uoc-miss]\n"
                "                   [--expect-block-start-traps N] [--redirect-pairs N] [--late-mispredict CYCLES]\n"
                "                   [--expect-tage-decrements N] [--expect-held-hits N] [--ar-hold-after-priv C]\n"
                "                   [--arready P] [--expect-reads-across-change N]\n");
@@ -58,6 +58,10 @@ bool parse_options(int argc, char **argv, Options &options) {
     }
     if (name == "--fill-at-redirect") {
       options.fill_at_redirect = true;
+      continue;
+    }
+    if (name == "--expect-no-uoc-miss") {
+      options.expect_no_uoc_miss = true;
       continue;
     }
     if (i + 1 >= argc) return false;
@@ -150,7 +154,7 @@ std::set<uint64_t> executed_lines(const Memory &elf_image, const std::vector<Log
 }
 
 // the latest 20,000-cycle window with uop_ready_i always high, no mispredict redirect and no reset
-double sustained_delivery(const Stats &stats) {
+double sustained_delivery(const Stats &stats, uint64_t &from, uint64_t &to) {
   constexpr uint64_t kWindow = 20000;
   std::vector<uint64_t> stops = stats.mispredict_cycles;
   stops.insert(stops.end(), stats.ready_low_cycles.begin(), stats.ready_low_cycles.end());
@@ -178,6 +182,8 @@ double sustained_delivery(const Stats &stats) {
   }
   uint64_t uops = 0;
   for (uint64_t c = end - kWindow; c < end; c++) uops += stats.uops_at[c];
+  from = end - kWindow;
+  to = end - 1;
   std::printf("sustained delivery       %.3f micro-ops per cycle in cycles %llu to %llu (targets at least 5.4 with "
               "8-instruction blocks, 3.7 with a taken branch every 4)\n",
               double(uops) / double(kWindow), (unsigned long long)(end - kWindow), (unsigned long long)(end - 1));
@@ -473,12 +479,28 @@ int main(int argc, char **argv) {
   uoc_report(stdout);
   uoc_latency_report(stdout, options.random_count ? "--random " + std::to_string(options.random_count) : options.elf,
                      options.seed);
-  double delivery = sustained_delivery(stats);
+  uint64_t window_from = 0, window_to = 0;
+  double delivery = sustained_delivery(stats, window_from, window_to);
   if (options.expect_delivery > 0 && failure.empty() && delivery < options.expect_delivery) {
     char text[160];
     std::snprintf(text, sizeof text, "sustained delivery %s, target at least %.2f micro-ops per cycle",
                   delivery < 0 ? "not measured" : std::to_string(delivery).c_str(), options.expect_delivery);
     failure = text;
+  }
+
+  // the kernel fits the micro-op cache only if no block of the window went through the decoder
+  uint64_t window_misses = 0, first_miss = 0;
+  bool misses_known = delivery >= 0 && uoc_misses_in(window_from, window_to, window_misses, first_miss);
+  if (misses_known)
+    std::printf("  micro-op cache misses  %llu in the window%s\n", (unsigned long long)window_misses,
+                window_misses ? (", the first in cycle " + std::to_string(first_miss)).c_str() : "");
+  if (options.expect_no_uoc_miss && failure.empty()) {
+    if (!misses_known)
+      failure = delivery < 0 ? "micro-op cache misses in the delivery window not checked: no window measured"
+                             : "micro-op cache misses in the delivery window cannot be counted in this build";
+    else if (window_misses)
+      failure = std::to_string(window_misses) + " blocks of the delivery window went through the decoder, the first "
+                "in cycle " + std::to_string(first_miss) + ", so the kernel does not fit the micro-op cache";
   }
   double hit_rate = 0;
   if (options.expect_hit_rate > 0 && failure.empty()) {

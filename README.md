@@ -128,7 +128,11 @@ Every figure comes from a line of `dv/tests/cases/top_runs.txt`, run by
 `make test` (the harness prints the figures at the end of each run), unless
 the run column names another target. Targets are the specification's. Sustained
 delivery is taken over the last 20,000-cycle window with `uop_ready_i` always
-high and no mispredict.
+high and no mispredict. The harness also counts the blocks of that window that
+`u_uoc_align_if.dec_pop` sent to the decoder, and `--expect-no-uoc-miss` fails
+a run in which there is one, so that a kernel meant to fit the micro-op cache
+is seen to fit. The option also fails a run without such a window or without
+that observation point.
 
 | figure | target | measured | run |
 | --- | --- | --- | --- |
@@ -238,6 +242,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | micro-op cache hit rate 93.41% and 91.92% on the half-capacity kernels with random entry offsets (target 95%) | sets that the loop overfills, and a footprint of 4-instruction blocks that needs more lines than the cache has while a line holds micro-ops of one window only. No window of these kernels is built by two blocks, so the fill of a chain's last line leaves both figures unchanged. The 4-instruction figure was 92.16% while the build buffer took a decoder group in the cycle of its arrival, and the cycle that it now waits before its first line write cost it 1.23 points (90.93%); listed as failing runs |
 | micro-op cache hit rate 38.10% on `uoc_half_straight_head4` (`--elf obj/cases/uoc_half_straight_head4.elf --seed 1 --ready 100 --expect-hit-rate 95`, target 95%; the loop needs 289 lines) | every block of the loop falls through to the next, and a fall-through block after a decoded block that does not straddle into it is decoded too, so one miss takes the rest of a pass to the decoder. Looking such a block up at its start, once the straddle report of the decoded block is known, raised the figure to 90.02%, but failed the random run of seed 3 of `tb-uoc` at 64 and 16 sets: at cycle 136 block 35 at 0x2000 hit after the decoded block 34 and streamed the micro-ops of a window built at cycle 88 (0x688c0b03 at 0x2000) where the bench's model expects 0x7d41, with no fence, context change or I-cache report of that line between. Not analysed further, so the rule was not changed. In the 90.02% run the same nine blocks, all in sets 2 to 18 that hold three of the loop's windows of two lines, missed in every pass until cycle 8,500, because the fill of their window's last line did not take place and the append took a third way. Listed as a failing run |
 | sustained delivery of 3.57 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.61 on 128 blocks of 8 with gaps, two loops that do not fit the micro-op cache (targets 3.7 and 5.4) | the loops need 577 lines and 257 lines in 32 sets, of which at most 67% and 75% can stay resident, and the micro-op cache streamed 52% and 73% of their blocks. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
+| sustained delivery below the target on taken-branch loops that fit the micro-op cache, with no block of the measured window decoded: 3.99 to 4.00 micro-ops per cycle on 8 and 20 blocks of 8 instructions 64 bytes apart and on 8-instruction blocks 32 bytes apart from byte 4 of a window (target 5.4); 2.13 and 2.05 on 8 and 20 blocks of 4 instructions 64 bytes apart, 2.00 on blocks of 4 instructions 96 bytes apart from byte 20; 3.00, 3.16 and 3.17 on 3, 15 and 31 window-aligned blocks of 4 instructions 32 bytes apart that each end in a taken BEQ, and 3.00 and 3.18 on 3 and 31 such blocks that end in a JAL with a BNEZ back edge (target 3.7). The 13 `uoc_fit_*` lines of `top_runs.txt` are listed as failing runs | the micro-op cache writes one block to the queue every second cycle on all of them (27,462 queue writes in 50,233 cycles on 8 blocks of 8 at a 64-byte stride, 49,974 in 89,611 on 8 blocks of 4) while the micro-BTB predicts every taken block without a bubble and the FTQ is full in about 45% of the cycles. The 16-block loop of `sw/bb8.elf`, window-aligned blocks 32 bytes apart, is written at one block a cycle (5.99). Not analysed further from the ports |
 | the whole design misses 400 MHz at the slow corner by 4,007.2 ps before placement, with 1,764,053 cells against a budget of 1.2 million (`make synth`) | the chain from the micro-op cache decision through `nfe_align` back into the decision stage is cut: the decision is registered before `nfe_align` reads it, the tag compare runs in the I-cache launch cycle, the coverage test is computed for all 16 ends, the stream stage selects from the held macro outputs, and the queue admits by credit from its own registers. What is left: the build's write phase searches the tags of its set, chooses append, skip and victim and assembles the line and its metadata in one cycle (-4,007.2 ps, and -4,273.2 ps alone); the decision stage, the stream stage and `nfe_align` still have paths from an input port to an output port (the launch start through the tag compare to the data macro read enables, the registered hit to the queue write, and the block and decision inputs to align's pop); the fetch replay is not built (see below); `nfe_decode`, `nfe_ftq`, `nfe_bpu`, `nfe_uopq` and `nfe_icache` miss by 84 to 670 ps alone. `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. The last run took 33 minutes beside other builds |
 | `nfe_decode`, `nfe_ftq` and `nfe_bpu` miss 400 MHz on their own at the slow corner by 466.7, 487.3 and 670.5 ps (`make synth UNIT=<module>`) | the second stage of `nfe_decode` (fusion, packing and the merge with the carry register) reaches `uop` about 470 ps after its 1,000 ps. The worst FTQ paths are the read ports of the next row. In `nfe_bpu` the return-stack snapshot of the s0 block takes the push or pop of the s1 block, so `s0_snap` waits on the BTB macro and the s1 override |
 | the micro-op cache build alone misses 400 MHz at the slow corner (`make synth UNIT=nfe_uoc_build`: worst slack -4,273.2 ps from `bc_tag_i` to `wr_meta_o`, register to output -3,489.9 ps, register to register -1,916.5 ps, 145,979 cells) | the write phase searches the tags of its set, decides append, skip and victim and assembles the line, its tag and its metadata row in one cycle, and `lock_ways_i`, `data_busy_i`, the I-cache report and the redirect gate the line write, clears, ageing and fill read in that cycle. The decoder groups, the block records and the macro outputs now reach registers only, with 860 ps or more of slack at the unit's input budget. Splitting the write phase needs a registered search and a registered line, with a check of the tags and locks that change between them, which has not been done |
