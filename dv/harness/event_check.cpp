@@ -24,6 +24,8 @@ constexpr size_t kFtqMaxDepth = 64;
 
 // cycles after redirect_valid_i of a hit redirect without a stall, at the observation points
 constexpr uint64_t kHitLatency = 5;
+constexpr uint64_t kDecodeLatency = 8;
+constexpr uint64_t kBlockParcels = 16;
 constexpr uint64_t kS0Write = 2;
 constexpr uint64_t kS0ToPop = 2;
 
@@ -77,6 +79,13 @@ struct Block {
 struct Window {
   uint64_t start, end;
   bool closed;
+  // line address of a read, VPN of a walk
+  uint64_t key = 0;
+};
+
+struct Mapping {
+  uint64_t vpn, ppn;
+  unsigned level;
 };
 
 struct LatencyStats {
@@ -116,6 +125,8 @@ struct Trace {
   unsigned dec_idx = 0;
   bool queue_write = false;
   unsigned write_banks = 0;
+  bool dec_hit = false;
+  bool correction = false;
 };
 
 struct PortRedirect {
@@ -129,6 +140,24 @@ struct SlowHit {
   unsigned cause, ftq_idx;
   uint64_t start;
   std::string stage, reason, detail;
+};
+
+// a redirect whose first block was decoded, judged once the block's last micro-op is seen
+struct DecodedRedirect {
+  uint64_t cycle = 0, presented = 0, latency = 0;
+  unsigned cause = 0, ftq_idx = 0;
+  uint64_t start = 0, first_pc = 0, first_length = 0;
+  uint64_t end = 0;
+  bool complete = false;
+  bool translated = false;
+  std::vector<Trace> window;
+};
+
+struct SlowDecode {
+  uint64_t cycle, latency;
+  unsigned cause, ftq_idx;
+  uint64_t start;
+  std::string detail;
 };
 
 struct State {
@@ -169,6 +198,12 @@ struct State {
   bool walk_open = false;
   std::vector<uint64_t> icache_cycles, itlb_cycles, redirect_cycles, applied_cycles, reset_cycles;
   std::vector<uint64_t> uoc_miss_cycles;
+  uint64_t ar_line = 0;
+  std::vector<Mapping> mappings;
+  std::vector<DecodedRedirect> decoded_open;
+  std::vector<SlowDecode> slow_decodes;
+  LatencyStats latency_present, latency_read, latency_walked;
+  uint64_t decoded_unseen = 0;
   std::vector<size_t> first_read_after_reset;
   bool expect_first_read = true;
 
@@ -332,6 +367,148 @@ void classify_hit(SlowHit &hit, const std::vector<Trace> &window, uint64_t prese
                (details.empty() ? "" : "; " + join(details, "; "));
 }
 
+// physical line addresses of a fetch address, one for each mapping walked since reset
+std::vector<uint64_t> physical_lines(uint64_t va, bool translated) {
+  uint64_t offset = va & (kPageBytes - 1) & ~(kLineBytes - 1);
+  if (!translated) return {va & ((1ull << 40) - 1) & ~(kLineBytes - 1)};
+  std::vector<uint64_t> lines;
+  uint64_t vpn = (va >> 12) & kVpnMask;
+  for (const Mapping &mapping : state.mappings) {
+    unsigned shift = 9 * mapping.level;
+    uint64_t below = (1ull << shift) - 1;
+    if ((mapping.vpn >> shift) != (vpn >> shift)) continue;
+    uint64_t line = (((mapping.ppn & ~below) | (vpn & below)) << 12) | offset;
+    if (std::find(lines.begin(), lines.end(), line) == lines.end()) lines.push_back(line);
+  }
+  return lines;
+}
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
+  return text;
+}
+
+// what the ports showed between a decoded redirect and its first micro-op
+std::string decode_evidence(const DecodedRedirect &open, const std::vector<uint64_t> &lines) {
+  uint64_t r = open.cycle, last = open.presented - 1;
+  const Trace *s0 = nullptr, *pop = nullptr;
+  for (const Trace &t : open.window) {
+    if (!s0 && t.s0_wr && t.s0_idx == open.ftq_idx && t.at > r) s0 = &t;
+    if (!pop && t.dec_pop && t.dec_idx == open.ftq_idx && t.at >= r) pop = &t;
+  }
+  std::string text = std::string("s0 ") + (s0 ? "+" + std::to_string(s0->at - r) : "not seen") + ", decision " +
+                     (pop ? "+" + std::to_string(pop->at - r) : "not seen") + ", head +" + std::to_string(open.latency);
+
+  std::string names;
+  for (uint64_t line : lines) names += (names.empty() ? "" : " ") + hex(line);
+  text += "; lines " + names;
+  uint64_t newest = 0;
+  bool any = false;
+  for (const Window &read : state.reads)
+    if (read.closed && read.end < r && std::find(lines.begin(), lines.end(), read.key) != lines.end()) {
+      newest = std::max(newest, read.end);
+      any = true;
+    }
+  text += any ? ", last filled at " + std::to_string((long long)newest - (long long)r) : ", never filled";
+
+  auto ready_low = [](const Trace &t) { return !t.ready; };
+  auto event = [](unsigned bit) { return [bit](const Trace &t) { return bool((t.events >> bit) & 1); }; };
+  unsigned set = unsigned(open.start >> 6) & 63;
+  std::vector<std::pair<const char *, std::string>> items = {
+      {"fill of its I-cache set",
+       offsets(open.window, r, r - 1, last, [&](const Trace &t) { return t.fill && ((t.fill_line >> 6) & 63) == set; })},
+      {"fill of another set",
+       offsets(open.window, r, r - 1, last, [&](const Trace &t) { return t.fill && ((t.fill_line >> 6) & 63) != set; })},
+      {"walk", offsets(open.window, r, r, last, [](const Trace &t) { return t.walk; })},
+      {"I-cache miss", offsets(open.window, r, r, last, event(EV_ICACHE))},
+      {"ITLB miss", offsets(open.window, r, r, last, event(EV_ITLB))},
+      {"s1 override", offsets(open.window, r, r, last, [](const Trace &t) { return t.override; })},
+      {"predecode correction", offsets(open.window, r, r, last, [](const Trace &t) { return t.correction; })},
+      {"BTB or indirect write", offsets(open.window, r, r, last, [](const Trace &t) { return t.write_banks != 0; })},
+      {"FTQ full", offsets(open.window, r, r + 1, last, event(EV_FTQ_FULL))},
+      {"queue full", offsets(open.window, r, r, last, event(EV_QUEUE_FULL))},
+      {"uop_ready_i low", offsets(open.window, r, r, last, ready_low)}};
+  for (const auto &item : items)
+    if (!item.second.empty()) text += "; " + std::string(item.first) + " " + item.second;
+  return text;
+}
+
+// a decoded redirect counts against the bound when no line of its block was read and no page of it walked
+// from the redirect to its first micro-op, and every line was filled and every page walked since reset
+void judge_decoded(const DecodedRedirect &open) {
+  uint64_t start = open.start;
+  uint64_t limit = std::min<uint64_t>(kBlockParcels, (kPageBytes - (start & (kPageBytes - 1))) / 2);
+  uint64_t end = start + 2 * limit;
+  if (open.complete) end = std::min(end, open.end);
+
+  // a first instruction that straddles the block limit also needs the next block's first parcel
+  std::vector<uint64_t> addresses;
+  for (uint64_t at = start & ~(kLineBytes - 1); at < end; at += kLineBytes) addresses.push_back(at);
+  if (open.first_length == 4 && open.first_pc + 2 == start + 2 * limit) addresses.push_back(open.first_pc + 2);
+
+  std::vector<uint64_t> lines, vpns;
+  bool unmapped = false;
+  for (uint64_t va : addresses) {
+    std::vector<uint64_t> physical = physical_lines(va, open.translated);
+    unmapped |= physical.empty();
+    lines.insert(lines.end(), physical.begin(), physical.end());
+    uint64_t vpn = (va >> 12) & kVpnMask;
+    if (std::find(vpns.begin(), vpns.end(), vpn) == vpns.end()) vpns.push_back(vpn);
+  }
+
+  uint64_t since = state.reset_cycles.empty() ? 0 : state.reset_cycles.back();
+  auto overlaps = [&](const Window &window, uint64_t after) {
+    return window.start <= open.presented && (!window.closed || window.end + after >= open.cycle);
+  };
+  bool read = state.ar_waiting && state.ar_since <= open.presented &&
+              std::find(lines.begin(), lines.end(), state.ar_line) != lines.end();
+  for (const uint64_t line : lines) {
+    bool filled = false;
+    for (const Window &window : state.reads) {
+      if (window.key != line) continue;
+      read |= overlaps(window, kInstallHold);
+      filled |= window.closed && window.end >= since && window.end < open.cycle;
+    }
+    read |= !filled;
+  }
+  bool walked = unmapped;
+  if (open.translated)
+    for (const Window &window : state.walks)
+      walked |= std::find(vpns.begin(), vpns.end(), window.key) != vpns.end() && overlaps(window, 0);
+
+  if (read) {
+    state.latency_read.add(open.latency);
+    return;
+  }
+  if (walked) {
+    state.latency_walked.add(open.latency);
+    return;
+  }
+  state.latency_present.add(open.latency);
+  if (open.latency > kDecodeLatency)
+    state.slow_decodes.push_back(
+        {open.cycle, open.latency, open.cause, open.ftq_idx, open.start, decode_evidence(open, lines)});
+}
+
+// the extent of each open decoded block from its micro-ops at the ports, up to its last one or the next redirect
+void track_decoded(const Ports &ports) {
+  for (auto open = state.decoded_open.begin(); open != state.decoded_open.end();) {
+    for (unsigned i = 0; i < kSlots && !open->complete; i++) {
+      if (!ports.uop_valid[i] || ports.uop_ftq_idx[i] != open->ftq_idx) continue;
+      uint64_t length = ports.uop[i].fused ? 8 : ports.uop[i].rvc ? 2 : 4;
+      open->end = std::max(open->end, ports.uop[i].pc + length);
+      open->complete = ports.uop_last[i];
+    }
+    if (open->complete || ports.redirect_valid) {
+      judge_decoded(*open);
+      open = state.decoded_open.erase(open);
+    } else {
+      ++open;
+    }
+  }
+}
+
 void stop_violation(const Block &block, uint64_t delivered) {
   if (!state.stop_error.empty()) return;
   char text[320];
@@ -490,6 +667,9 @@ void events_reset(uint64_t cycle) {
   state.trace.clear();
   state.line_by_id.clear();
   state.walk_busy = false;
+  for (DecodedRedirect &open : state.decoded_open) judge_decoded(open);
+  state.decoded_open.clear();
+  state.mappings.clear();
   state.blocks.clear();
   state.flushed_writes.clear();
   state.fault_open = false;
@@ -506,10 +686,11 @@ void events_observe(const Ports &ports, uint64_t cycle) {
   if (ports.arvalid && !state.ar_waiting) {
     state.ar_waiting = true;
     state.ar_since = cycle;
+    state.ar_line = ports.araddr & ~(kLineBytes - 1);
   }
   if (ports.arvalid && ports.arready) {
     state.read_by_id[ports.arid] = state.reads.size();
-    state.reads.push_back({state.ar_since, cycle, false});
+    state.reads.push_back({state.ar_since, cycle, false, ports.araddr & ~(kLineBytes - 1)});
     if (state.expect_first_read) {
       state.first_read_after_reset.push_back(state.reads.size() - 1);
       state.expect_first_read = false;
@@ -528,13 +709,16 @@ void events_observe(const Ports &ports, uint64_t cycle) {
   // walks: from the first cycle of the request to the response
   if (ports.tlb_req_valid && !state.walk_open) {
     state.walk_open = true;
-    state.walks.push_back({cycle, cycle, false});
+    state.walks.push_back({cycle, cycle, false, ports.tlb_req_vpn & kVpnMask});
   }
   if (ports.tlb_resp_valid && state.walk_open) {
     state.walks.back().end = cycle;
     state.walks.back().closed = true;
     state.walk_open = false;
+    if (!ports.tlb_resp_page_fault && !ports.tlb_resp_access_fault)
+      state.mappings.push_back({state.walks.back().key, ports.tlb_resp_ppn, ports.tlb_resp_level});
   }
+  track_decoded(ports);
   if (ports.redirect_valid) {
     state.redirect_cycles.push_back(cycle);
     state.redirect = {cycle, ports.redirect_cause, ports.redirect_target};
@@ -634,6 +818,8 @@ void events_observe(const Ports &ports, uint64_t cycle) {
   t.dec_idx = s.dec_idx;
   t.queue_write = s.uoc_wr_held && s.uoc_wr_valid;
   t.write_banks = s.write_banks;
+  t.dec_hit = s.dec_hit;
+  t.correction = s.redirect_valid && s.redirect_cause == kPredecodeCause;
   state.trace.push_back(t);
   if (state.trace.size() > kTraceCycles) state.trace.pop_front();
 
@@ -655,17 +841,42 @@ void uoc_delivered(unsigned ftq_idx) {
 }
 
 void uoc_latency_sample(uint64_t latency, unsigned ftq_idx, uint64_t block_start) {
-  auto found = state.path_of.find(ftq_idx);
-  if (!state.uoc_present || found == state.path_of.end() || !found->second) {
-    state.latency_decoded.add(latency);
-    return;
-  }
-
   // the presenting cycle is not in the trace yet, the redirect is
   uint64_t presented = state.now, redirect = presented - latency;
   std::vector<Trace> window;
   for (const Trace &t : state.trace)
     if (t.at + 1 >= redirect) window.push_back(t);
+
+  auto found = state.path_of.find(ftq_idx);
+  if (!state.uoc_present || found == state.path_of.end() || !found->second) {
+    state.latency_decoded.add(latency);
+    auto pop = std::find_if(window.begin(), window.end(), [&](const Trace &t) {
+      return t.dec_pop && t.dec_idx == ftq_idx && t.at >= redirect;
+    });
+    if (!state.uoc_present || pop == window.end() || pop->dec_hit || state.redirect.cycle != redirect) {
+      state.decoded_unseen++;
+      return;
+    }
+    DecodedRedirect open;
+    open.cycle = redirect;
+    open.presented = presented;
+    open.latency = latency;
+    open.cause = state.redirect.cause;
+    open.ftq_idx = ftq_idx;
+    open.start = block_start;
+    const Ports &now = state.previous;
+    open.translated = (now.satp >> 60) == 8 && now.priv < 3;
+    for (unsigned i = 0; i < kSlots; i++)
+      if (now.uop_valid[i] && now.uop_ftq_idx[i] == ftq_idx) {
+        open.first_pc = now.uop[i].pc;
+        open.first_length = now.uop[i].fused ? 8 : now.uop[i].rvc ? 2 : 4;
+        break;
+      }
+    open.window = std::move(window);
+    state.decoded_open.push_back(std::move(open));
+    track_decoded(now);
+    return;
+  }
 
   // a walk of the page of the redirect target is the one allowed exclusion
   uint64_t vpn = (state.redirect.target >> 12) & kVpnMask;
@@ -690,6 +901,9 @@ void uoc_latency_sample(uint64_t latency, unsigned ftq_idx, uint64_t block_start
 }
 
 bool events_final(std::string &err) {
+  for (const DecodedRedirect &open : state.decoded_open) judge_decoded(open);
+  state.decoded_open.clear();
+
   // every I-cache miss cycle lies within a fill, give or take the detection and install cycles and
   // the install hold
   // a fetch flushed in the cycle it missed, or reset before its read could leave, may never send it
@@ -782,6 +996,13 @@ bool uoc_hit_latency(uint64_t &worst, uint64_t &count) {
   return true;
 }
 
+bool uoc_decode_latency(uint64_t &worst, uint64_t &count) {
+  if (!state.uoc_present) return false;
+  worst = state.latency_present.max;
+  count = state.latency_present.count;
+  return true;
+}
+
 bool uoc_misses_in(uint64_t from, uint64_t to, uint64_t &count, uint64_t &first) {
   if (!state.uoc_present) return false;
   count = count_in(state.uoc_miss_cycles, from, to);
@@ -798,6 +1019,10 @@ void uoc_latency_report(FILE *out, const std::string &program, uint32_t seed) {
                  (unsigned long long)walk.count, (unsigned long long)walk.max);
   else
     std::fprintf(out, "  excluded               0 hit redirects whose first block waited for a walk\n");
+  for (const SlowDecode &slow : state.slow_decodes)
+    std::fprintf(out, "  slow decode: %s seed %u cycle %llu %s, FTQ %u at 0x%llx, %llu cycles (%s)\n", program.c_str(),
+                 seed, (unsigned long long)slow.cycle, redirect_name(slow.cause), slow.ftq_idx,
+                 (unsigned long long)slow.start, (unsigned long long)slow.latency, slow.detail.c_str());
   if (state.slow_hits.empty()) return;
 
   struct Row {
@@ -855,6 +1080,27 @@ void uoc_report(FILE *out) {
   };
   std::fprintf(out, "redirect latency         cycles from the one with redirect_valid_i high to the one presenting the "
                     "first micro-op, by the path of its block (I-cache misses included)\n");
-  line(state.uoc_present ? "micro-op cache hit" : "micro-op cache hit n/a", state.latency_hit, 5);
-  line("I-cache and decoder", state.latency_decoded, 8);
+  line(state.uoc_present ? "micro-op cache hit" : "micro-op cache hit n/a", state.latency_hit, kHitLatency);
+  if (!state.uoc_present) {
+    line("I-cache and decoder", state.latency_decoded, kDecodeLatency);
+    return;
+  }
+  line("I-cache and decoder", state.latency_present, kDecodeLatency);
+  std::fprintf(out, "    counted when no line of the block was read on AXI from the redirect to the first micro-op or "
+                    "up to %llu cycles before, each was filled since reset, and no page of it was walked\n",
+               (unsigned long long)kInstallHold);
+  auto apart = [&](const char *what, const LatencyStats &l) {
+    if (l.count)
+      std::fprintf(out, "  excluded               %llu decoded redirects %s, max %llu\n", (unsigned long long)l.count,
+                   what, (unsigned long long)l.max);
+    else
+      std::fprintf(out, "  excluded               0 decoded redirects %s\n", what);
+  };
+  apart("whose block's lines were read or not yet filled", state.latency_read);
+  apart("whose block's pages were walked or never walked", state.latency_walked);
+  std::fprintf(out, "  every decoded          min %llu max %llu over %llu redirects, %llu of them without a decision of "
+                    "their block seen\n",
+               (unsigned long long)(state.latency_decoded.count ? state.latency_decoded.min : 0),
+               (unsigned long long)state.latency_decoded.max, (unsigned long long)state.latency_decoded.count,
+               (unsigned long long)state.decoded_unseen);
 }

@@ -122,6 +122,7 @@ struct Options {
   double expect_hit_rate = 0;
   unsigned expect_hit_latency = 0;
   bool expect_no_uoc_miss = false;
+  unsigned expect_decode_latency = 0;
   unsigned expect_block_start_traps = 0;
   unsigned uoc_parity_flips = 0;
   double upc_target = 0;
@@ -321,6 +322,7 @@ void events_report(FILE *out);
 void uoc_report(FILE *out);
 bool uoc_hit_rate(double &percent);
 bool uoc_hit_latency(uint64_t &worst, uint64_t &count);
+bool uoc_decode_latency(uint64_t &worst, uint64_t &count);
 bool uoc_misses_in(uint64_t from, uint64_t to, uint64_t &count, uint64_t &first);
 void uoc_latency_sample(uint64_t latency, unsigned ftq_idx, uint64_t block_start);
 void uoc_latency_report(FILE *out, const std::string &program, uint32_t seed);

@@ -43,6 +43,7 @@ void usage() {
                "                   [--reset-at C1,C2,...] [--parity-flips N] [--upc-target X] [--quiet]\n"
                "                   [--fill-at-redirect] [--uoc-parity-flips N] [--expect-delivery UOPS]\n"
                "                   [--expect-hit-rate PERCENT] [--expect-hit-latency CYCLES] [--expect-no-uoc-miss]\n"
+               "                   [--expect-decode-latency CYCLES]\n"
                "                   [--expect-block-start-traps N] [--redirect-pairs N] [--late-mispredict CYCLES]\n"
                "                   [--expect-tage-decrements N] [--expect-held-hits N] [--ar-hold-after-priv C]\n"
                "                   [--arready P] [--expect-reads-across-change N]\n");
@@ -95,6 +96,8 @@ bool parse_options(int argc, char **argv, Options &options) {
       options.expect_hit_rate = std::strtod(value.c_str(), nullptr);
     else if (name == "--expect-hit-latency" && numeric)
       options.expect_hit_latency = unsigned(number);
+    else if (name == "--expect-decode-latency" && numeric)
+      options.expect_decode_latency = unsigned(number);
     else if (name == "--expect-block-start-traps" && numeric)
       options.expect_block_start_traps = unsigned(number);
     else if (name == "--redirect-pairs" && numeric)
@@ -517,6 +520,15 @@ int main(int argc, char **argv) {
     else if (worst_latency > options.expect_hit_latency)
       failure = "redirect latency on a micro-op cache hit up to " + std::to_string(worst_latency) +
                 " cycles, over the limit of " + std::to_string(options.expect_hit_latency);
+  }
+  uint64_t worst_decode = 0, decode_redirects = 0;
+  if (options.expect_decode_latency && failure.empty()) {
+    if (!uoc_decode_latency(worst_decode, decode_redirects) || !decode_redirects)
+      failure = "redirect latency through the I-cache and decoder with the block's lines present not measured";
+    else if (worst_decode > options.expect_decode_latency)
+      failure = "redirect latency through the I-cache and decoder with the block's lines present up to " +
+                std::to_string(worst_decode) + " cycles, over the limit of " +
+                std::to_string(options.expect_decode_latency);
   }
   std::printf("branch MPKI              %.3f (%llu mispredict redirects)\n",
               1000.0 * ratio(stats.mispredicts, stats.committed), (unsigned long long)stats.mispredicts);
