@@ -1,12 +1,12 @@
 #include "case.inc"
 
-# An indirect call picks one of three functions from a pseudo-random sequence,
+# An indirect call picks one of four functions from a pseudo-random sequence,
 # so most calls mispredict and the function's first block follows a redirect.
 # The first instruction of f_straddle is a 32-bit ALU instruction on the last
-# parcel of its page, and f_page_end and f_middle are the controls: a 16-bit
-# instruction on the last parcel of a page and a function in mid-page. The
-# micro-op cache keeps no window of a LUI that ends its block, so the block of
-# f_page_end is always decoded.
+# parcel of its page. The controls are f_page_end, a 16-bit instruction on the
+# last parcel of a page, and two functions in mid-page. The first micro-op of
+# f_fused is a LUI and ADDI pair whose ADDI starts in the next window, which no
+# window of the micro-op cache holds, so that block is always decoded.
   .equ ITERATIONS, 2000
 
   .option norelax
@@ -52,9 +52,16 @@ f_middle:
   addi a3, a3, 2
   ret
 
+  .org 0x2811c
+f_fused:
+  lui a4, 1
+  addi a4, a4, 1
+  addi a4, a4, 2
+  ret
+
   .data
   .balign 8
 targets:
-  .dword f_straddle, f_page_end, f_middle, f_straddle
+  .dword f_straddle, f_page_end, f_middle, f_fused
 
   tohost_section
