@@ -147,7 +147,7 @@ point.
 | prediction bubbles per taken block predicted by the main BTB only, direction from TAGE or not | at most 1 | 1.0 (max 1) on every run | same |
 | successor-table hits | result only | 15,206 (bb4_128), 18,474 (bb4_576), 6,617 (succ_chain) | the kernel lines above and `--elf obj/cases/succ_chain.elf --seed 1 --ready 100` |
 | redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 699 of calltree, all 533, 467, 139, 105, 85, 95 and 417 of the seven random lines with `--expect-hit-latency 5`, all 392 of the seed 41 line, all 599 of `redirect_meets_training`). `uoc_hit_itlb_walk` counts 225 hit redirects apart, whose first block waited for a walk (up to 23 cycles) | bb4_128_mispredict line above, calltree, the random lines with `--expect-hit-latency 5`, `--elf obj/cases/uoc_hit_itlb_walk.elf --seed 1 --expect-hit-latency 5`, `--elf obj/cases/redirect_meets_training.elf --seed 1 --ready 100 --expect-hit-latency 5` |
-| redirect to first micro-op, I-cache and decoder, with the block's lines in the I-cache and its translation in the ITLB | 8 cycles | 10, on all 245 counted redirects to the page-straddling function of `decode_redirect_page_end`, whose counted redirects to a decoded mid-page function take 8 and whose 1,005 redirects to a 16-bit instruction on a page end and to another mid-page function were streamed, and on all 245 such redirects of `decode_redirect_page_end_sv39`, the same targets in S mode on 4 KiB pages; 9 on 2 of the 366 counted redirects of random seed 5 and 10 on 1 of the 194 of seed 7, all three to a 32-bit instruction on the last parcel of a page; 8 on every other counted redirect (all 17 of calltree, all 604 of `redirect_meets_training`, all 474, 230, 102, 105, 112 and 540 of the other random lines with `--expect-decode-latency 8`). Redirects whose block's lines were read or whose pages were walked are counted apart | `--elf obj/cases/decode_redirect_page_end.elf --seed 1 --expect-hit-latency 5 --expect-decode-latency 8`, `decode_redirect_page_end_sv39` likewise, calltree and the lines with `--expect-hit-latency 5`, each with `--expect-decode-latency 8` (`make test`) |
+| redirect to first micro-op, I-cache and decoder, with the block's lines in the I-cache and its translation in the ITLB | 8 cycles | 10 on page-straddling targets: all 245 counted redirects to the function of `decode_redirect_page_end` whose first instruction is a 32-bit instruction on the last parcel of a page, all 245 of `decode_redirect_page_end_sv39` (the same targets in S mode on 4 KiB pages) and 1 of the 194 of random seed 7; 9 on 2 of the 366 of random seed 5. 8 on every other counted redirect: the decoded mid-page control of both cases, all 17 of calltree, 1 of bb4_128_mispredict, 7 of `uoc_hit_itlb_walk`, 604 of `redirect_meets_training` and all 474, 230, 102, 105, 112 and 540 of the other random lines. The 16-bit page-end control and the other mid-page function were streamed. Redirects whose block's lines were read or whose pages were walked are counted apart | `--elf obj/cases/decode_redirect_page_end.elf --seed 1 --expect-hit-latency 5 --expect-decode-latency 8`, `decode_redirect_page_end_sv39` likewise, calltree and the lines with `--expect-hit-latency 5`, each with `--expect-decode-latency 8` (`make test`) |
 | micro-op cache hit rate, footprint half the capacity, with the lines it needs when every window is packed six micro-ops to a line | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass, 289 lines); 93.41% and 91.92% with random entry offsets and 8- and 4-instruction blocks (325 lines with three sets over six, and 397 lines, more than the cache has); 38.10% on a straight loop of 32-bit instructions with its head at byte 4 of a window (289 lines); 97.45% on RVC-dense windows with fused pairs (266 lines) | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf`, `obj/cases/uoc_half_straight_head4.elf`, `obj/cases/uoc_half_rvc_fused.elf` likewise |
 | micro-ops per cycle, RVC-dense straight loop in which every block completes a 32-bit instruction begun on parcel 15 of the block before | result only | 3.528, against 4.290 before the micro-op cache decision was registered and 3.770 while such an instruction took a decode group of its own. Sustained delivery 3.702 (4.570 and 3.975). The micro-op cache streamed 34.03% of the blocks in all three. A hit that waits behind decoded blocks now keeps the data macros it was read from, so a later hit that needs another row of them waits, and `nfe_align` waits behind it | `--elf obj/cases/decode_straddle_groups.elf --seed 1 --ready 100` |
 | branch MPKI, calltree | result only | 22.5 (39.7 with the bimodal base alone, measured before this release) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
