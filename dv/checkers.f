@@ -13,3 +13,4 @@ dv/checkers/nfe_fifo_chk.sv
 dv/checkers/nfe_arb_rr_chk.sv
 dv/checkers/nfe_succ_chk.sv
 dv/checkers/nfe_uoc_chk.sv
+dv/checkers/nfe_top_chk.sv

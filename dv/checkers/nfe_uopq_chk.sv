@@ -384,6 +384,15 @@ module nfe_uopq_chk
   a_uoc_fault_ends_block :
   assert property (@(posedge clk_i) disable iff (rst_i) uoc_take && uoc_fault != '0 |-> uoc_block_end_i);
 
+  // nothing presented in reset or in the cycle after it
+  logic reset_q;
+
+  always_ff @(posedge clk_i) reset_q <= rst_i;
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) rst_i || reset_q |-> uop_valid_i == '0)
+  else $error("nfe_uopq: slots %b presented in reset or in the cycle after it", uop_valid_i);
+
   // presentation
   assert property (@(posedge clk_i) disable iff (rst_i) &packed_ok);
   assert property (@(posedge clk_i) disable iff (rst_i) flush_i |-> uop_valid_i == '0);

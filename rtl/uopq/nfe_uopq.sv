@@ -162,8 +162,9 @@ module nfe_uopq
   assign shown = (count_q > COUNT_W'(DELIVER_W)) ? COUNT_W'(DELIVER_W) : count_q;
   assign read_count = uop_ready_i ? shown : '0;
 
+  // count_q clears only at the edge that ends the first reset cycle, so reset gates the valids
   for (genvar slot = 0; slot < DELIVER_W; slot++) begin : g_out
-    assign uop_valid_o[slot] = !flush_all && (count_q > COUNT_W'(slot));
+    assign uop_valid_o[slot] = !rst_i && !flush_all && (count_q > COUNT_W'(slot));
     assign uop_o[slot] = bank_read_uop[head_bank+BANK_W'(slot)];
   end
 

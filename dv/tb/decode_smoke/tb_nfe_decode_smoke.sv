@@ -807,6 +807,71 @@ module tb_nfe_decode_smoke
     );
   endfunction
 
+  // queue reset while micro-ops wait for rename
+  task automatic check_reset_quiet();
+    stream_t write;
+
+    current_valid = 0;
+    uop_ready = 0;
+    stream_offer = 0;
+    drive_stream();
+    redirect.valid = 1;
+    redirect.flush_all = 1;
+    redirect.cause = CAUSE_EXCEPTION;
+    redirect.ftq_idx = ftq_idx_t'(DEPTH - 1);
+    @(posedge clk);
+    #1;
+    redirect.valid = 0;
+    redirect.flush_all = 0;
+    write.idx = uoc_wr.expect_idx;
+    write.uop_v = '0;
+    write.uop = '0;
+    write.block_end = 1;
+    for (int lane = 0; lane < DELIVER_W; lane++) begin
+      write.uop_v[lane] = 1'b1;
+      write.uop[lane].pc = vaddr_t'(REGION + 2 * lane);
+      write.uop[lane].rvc = 1'b1;
+      write.uop[lane].fu = FU_ALU;
+      write.uop[lane].ftq_idx = write.idx;
+      write.uop[lane].offset = OFF_W'(lane);
+      write.uop[lane].last = (lane == DELIVER_W - 1);
+    end
+    stream_q.delete();
+    stream_q.push_back(write);
+    stream_offer = 1;
+    drive_stream();
+    #3;
+    if (!uoc_wr.valid) begin
+      errors++;
+      $display("%0t ERROR reset case: queue did not take the group", $time);
+    end
+    @(posedge clk);
+    #1;
+    void'(stream_q.pop_front());
+    stream_offer = 0;
+    drive_stream();
+    #3;
+    if (uop_valid != '1) begin
+      errors++;
+      $display("%0t ERROR reset case: slots %b presented before reset", $time, uop_valid);
+    end
+
+    for (int cycle = 0; cycle < 3; cycle++) begin
+      @(posedge clk);
+      #1;
+      rst = (cycle < 2);
+      #3;
+      if (uop_valid != '0) begin
+        errors++;
+        if (rst) $display("%0t ERROR slots %b presented in reset", $time, uop_valid);
+        else
+          $display("%0t ERROR slots %b presented in the first cycle after reset", $time, uop_valid);
+      end
+    end
+    while (expected.size() > 0) void'(expected.pop_front());
+    reset_model();
+  endtask
+
   // stimulus, redirects and checking
   initial begin
     uop_t want;
@@ -1033,6 +1098,9 @@ module tb_nfe_decode_smoke
       $display("ERROR %0d expected micro-ops never delivered, next %s", expected.size(), show(
                expected[0]));
     end
+
+    check_reset_quiet();
+
 
     $display(
         "blocks %0d hits %0d (%0d completing a straddle) uops %0d fused %0d faults %0d corrections %0d flushes %0d straddles %0d full %0d",
