@@ -413,7 +413,11 @@ block and is that block's last instruction, and the group flags it
 (``tail`` of ``nfe_inst_if``). The straddler goes alone in two cases. When the
 next block is a hit, it is the only instruction of the group. When the next
 block's fault lies on its first parcel, the straddler becomes the fault
-micro-op of its own block and nothing of the next block follows it.
+micro-op of its own block and nothing of the next block follows it. Its trap
+value is its own PC + 2 as a 64-bit sum, because the next block's 41-bit start
+wraps at 2^40. ``nfe_top`` presents the trap value as the PC only for the fault
+of a redirect target beyond 41 bits, whose trap value agrees with its PC in
+bits 40 to 0.
 
 ``nfe_align`` takes a block only together with the micro-op cache decision of
 the same FTQ index and removes both in one cycle. A hit block leaves in one

@@ -398,7 +398,8 @@ module nfe_align
         group_inst[0].bits  = '0;
         group_inst[0].fault = 1'b1;
         group_inst[0].cause = blk.cause;
-        group_inst[0].tval  = blk.fault_tval;
+        // the next block's start wraps at 2^40, the trap value does not
+        group_inst[0].tval  = pc_of(part_q.pc) + 64'd2;
       end
       if (!joined) begin
         group_idx = part_q.ftq_idx;

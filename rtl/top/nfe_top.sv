@@ -325,9 +325,10 @@ module nfe_top
 
   // flat micro-op fields
   for (genvar slot = 0; slot < DELIVER_W; slot++) begin : g_uop
-    // a fault at an address wider than 41 bits carries its full pc in the trap value
-    assign uop_pc_o[slot] = (uop[slot].fault && (uop[slot].tval[PC_W-1:VA_W] != {(PC_W - VA_W){uop[slot].tval[VA_W-1]}})) ?
-        uop[slot].tval : pc_of(
+    // a fault at an address wider than 41 bits carries its full pc in the trap value. A straddler
+    // whose second parcel lies at 2^40 also has a wide trap value, but PC + 2 differs from its pc
+    assign uop_pc_o[slot] = (uop[slot].fault && (uop[slot].tval[PC_W-1:VA_W] != {(PC_W - VA_W){uop[slot].tval[VA_W-1]}}) &&
+        (uop[slot].tval[VA_W-1:0] == uop[slot].pc)) ? uop[slot].tval : pc_of(
         uop[slot].pc
     );
     assign uop_instr_o[slot] = uop[slot].instr;

@@ -8,6 +8,8 @@ module tb_nfe_decode_smoke
 
   localparam int unsigned DEPTH = 48;
   localparam longint unsigned REGION = 64'h0000_1000;
+  // the last parcels below 2^40, where a fall-through start wraps in 41 bits
+  localparam longint unsigned TOP_REGION = 64'h0000_00ff_ffff_ffe0;
 
   import "DPI-C" function int tb_ref_decode(
     longint unsigned pc,
@@ -519,7 +521,11 @@ module tb_nfe_decode_smoke
       part_valid = 0;
       straddles++;
       if (b.fault && b.fault_off == 0) begin
-        push_inst(make_fault(part_pc, part_idx, part_off, b.cause, b.start, 0, part_next));
+        inst_t fault;
+
+        fault = make_fault(part_pc, part_idx, part_off, b.cause, b.start, 0, part_next);
+        fault.tval = pc_of(part_pc) + 64'd2;
+        push_inst(fault);
         align_stopped = 1;
         return;
       end
@@ -654,6 +660,11 @@ module tb_nfe_decode_smoke
       b.cause = (pick(2) == 0) ? EXC_INSTR_ACCESS_FAULT : EXC_INSTR_PAGE_FAULT;
       b.fault_off = (pick(3) == 0) ? '0 : OFF_W'(pick(int'(b.end_off) + 1));
     end
+    if (start[VA_W-1]) begin
+      b.fault = 1;
+      b.cause = EXC_INSTR_ACCESS_FAULT;
+      b.fault_off = '0;
+    end
     return b;
   endfunction
 
@@ -673,7 +684,8 @@ module tb_nfe_decode_smoke
     stream_q.delete();
     mode = FEED;
     next_idx = idx_next(named);
-    next_start = vaddr_t'(REGION + 2 * pick(8192));
+    next_start = (pick(8) == 0) ? vaddr_t'(TOP_REGION + 2 * pick(16)) :
+        vaddr_t'(REGION + 2 * pick(8192));
     flushes++;
   endfunction
 
