@@ -410,17 +410,20 @@ straddler) takes lane 0 of that block's first group, and the block's own
 instructions follow it in lanes 1 to 5, so a straddle costs no cycle of its
 own. The straddler keeps the FTQ index, offset and prediction fields of its own
 block and is that block's last instruction, and the group flags it
-(``tail`` of ``nfe_inst_if``). The straddler goes alone in two cases. When the
-next block is a hit, it is the only instruction of the group. When the next
-block's fault lies on its first parcel, the straddler becomes the fault
-micro-op of its own block and nothing of the next block follows it. Its trap
-value is its own PC + 2 as a 64-bit sum, because the next block's 41-bit start
-wraps at 2^40. ``nfe_top`` presents the trap value as the PC only for the fault
-of a redirect target beyond 41 bits, whose trap value agrees with its PC in
-bits 40 to 0.
+(``tail`` of ``nfe_inst_if``). The straddler goes alone in three cases. When the
+next block is a hit, or when its decision has not arrived yet, it is the only
+instruction of the group. In the second case the next block follows with its
+first parcel as a tail once its decision arrives, so the straddler never waits
+for that decision. When the next block's fault lies on its first parcel, the
+straddler becomes the fault micro-op of its own block and nothing of the next
+block follows it. Its trap value is its own PC + 2 as a 64-bit sum, because
+the next block's 41-bit start wraps at 2^40. ``nfe_top`` presents the trap value
+as the PC only for the fault of a redirect target beyond 41 bits, whose trap
+value agrees with its PC in bits 40 to 0.
 
-``nfe_align`` takes a block only together with the micro-op cache decision of
-the same FTQ index and removes both in one cycle. A hit block leaves in one
+``nfe_align`` removes a block only together with the micro-op cache decision of
+the same FTQ index, both in one cycle, and before that decision it reads only
+the block's first parcel, for the straddler. A hit block leaves in one
 cycle and delivers nothing of its own. Its first parcel, or its fault, only
 completes a straddling instruction of the previous decoded block. While a
 correction it raised is pending, or after a fault, ``nfe_align`` holds the next
@@ -842,9 +845,10 @@ interface                            direction                       contents
 ==================================== =============================== ================================================
 
 Every block reaches ``nfe_align`` from the I-cache, hit or miss. Its decision
-is registered before ``nfe_align`` reads it, and ``nfe_align`` takes a block
-only together with the head decision of the same FTQ index and pops both in
-one cycle. Neither the coverage test, the data parity check nor the stream
+is registered before ``nfe_align`` reads it, and ``nfe_align`` pops a block
+only together with the head decision of the same FTQ index, both in one cycle.
+It may complete a straddler from the block's first parcel before that decision
+arrives. Neither the coverage test, the data parity check nor the stream
 stage waits for that pop. For a hit ``nfe_align`` delivers none of the block's
 micro-ops. It uses the block's first parcel (or its fault) only to complete a
 32-bit instruction that began in the previous, decoded block, which then ends
@@ -987,6 +991,8 @@ hit, align on a miss
 queue head on a hit                                   5
 decode                                                5 and 6
 queue head on a miss                                  7
+queue head on a miss whose first instruction takes    8
+its second parcel from the next page's block
 ===================================================== ===============================================
 
 Unit boundaries

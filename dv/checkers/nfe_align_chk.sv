@@ -142,7 +142,7 @@ module nfe_align_chk
   always_ff @(posedge clk_i) begin
     if (rst_i || redirect_i || dec_pop_i) begin
       decoding_q <= 1'b0;
-    end else if (load_group_i && !dec_hit_i) begin
+    end else if (load_group_i && paired_i && !dec_hit_i) begin
       decoding_q <= 1'b1;
     end
   end
@@ -166,6 +166,11 @@ module nfe_align_chk
   a_hit_no_own_uop :
   assert property (@(posedge clk_i) disable iff (rst_i)
       dec_pop_i && dec_hit_i && load_group_i |-> group_idx_i != blk_ftq_idx_i);
+
+  // without its decision a block gives only its first parcel, to the straddler before it
+  a_undecided_straddler_only :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      load_group_i && !paired_i |-> part_valid_i && (group_idx_i != blk_ftq_idx_i) && !dec_pop_i);
 
   // a block that align has begun to decode never turns into a hit
   a_no_hit_after_groups :

@@ -117,6 +117,7 @@ module nfe_align
   logic pop;
   logic straddle_turn;
   logic straddle_fault;
+  logic early;
   logic own_turn;
   logic joined;
   logic [COUNT_W-1:0] lead;
@@ -344,11 +345,17 @@ module nfe_align
   assign out_free = !out_valid_q || inst.ready;
   assign paired = blk.valid && uoc.dec_valid && (uoc.dec_ftq_idx == blk.ftq_idx) &&
       (pred_count_q != '0);
-  assign hit = uoc.dec_hit;
+  // a block whose decision has not arrived gives nothing of its own, as a hit does
+  assign hit = uoc.dec_hit || !paired;
   assign active = paired && !redirect.valid && !waiting_q && !stopped_q;
   assign straddle_turn = part_valid_q && !tail_done_q;
   assign work = active && (out_free || (hit && !straddle_turn));
   assign straddle_fault = blk.fault && (blk.fault_off == '0);
+
+  // the straddler goes alone from the next block's first parcel while that block's decision is
+  // still missing, and the block follows later with its first parcel as a tail
+  assign early = straddle_turn && !straddle_fault && blk.valid && (pred_count_q != '0) && !paired &&
+      !redirect.valid && !waiting_q && !stopped_q && out_free;
 
   // the straddler takes lane 0 of the first group of the block that completes it
   assign own_turn = !hit && !(straddle_turn && straddle_fault);
@@ -357,7 +364,7 @@ module nfe_align
 
   assign final_group = (deliver_count + lead <= base_q + GROUP);
   assign emit_block = (deliver_count > base_q) || !partial_capture;
-  assign load_group = work && (straddle_turn || (!hit && emit_block));
+  assign load_group = early || (work && (straddle_turn || (!hit && emit_block)));
   assign finish_block = work && own_turn && final_group;
   assign pop = work && (!own_turn || final_group);
 
@@ -490,6 +497,10 @@ module nfe_align
         if (redirect.flush_all || !part_keep_q) begin
           part_valid_q <= 1'b0;
         end
+      end else if (early) begin
+        part_valid_q <= 1'b0;
+        part_keep_q  <= 1'b0;
+        tail_done_q  <= 1'b1;
       end else if (work) begin
         if (straddle_turn) begin
           part_valid_q <= 1'b0;

@@ -163,6 +163,9 @@ module tb_nfe_decode_smoke
   // every block is looked up in the cycle it is made
   bit fresh;
 
+  // cycles for which a block is shown without its decision
+  int decision_lag;
+
   assign lookup.valid = fresh && !redirect.valid;
   assign lookup.ftq_idx = current.idx;
   assign lookup.start = current.start;
@@ -176,7 +179,7 @@ module tb_nfe_decode_smoke
   assign lookup.line_set = '0;
   assign lookup.line_way = '0;
 
-  assign decision.dec_valid = current_valid;
+  assign decision.dec_valid = current_valid && (decision_lag == 0);
   assign decision.dec_ftq_idx = current.idx;
   assign decision.dec_hit = current_hit;
   assign decision.dec_skip = 1'b0;
@@ -745,6 +748,7 @@ module tb_nfe_decode_smoke
     real_path = (mode == FEED) || (mode == WAIT_DRAIN && !align_stopped && !fix_pending);
     b = predict(next_idx, next_start, real_path);
     current_hit = 0;
+    decision_lag = (pick(100) < 20) ? 1 + pick(3) : 0;
     staged.delete();
     if (real_path) begin
       int first_new;
@@ -884,6 +888,91 @@ module tb_nfe_decode_smoke
     reset_model();
   endtask
 
+  // cycles from the first showing of a block to the head presenting the straddler it completes,
+  // with the block's decision held back for lag cycles
+  task automatic straddle_latency(bit hit, int lag, output int latency);
+    block_t first;
+    block_t second;
+    bit shown;
+    bit taken;
+    longint unsigned page;
+
+    latency = -1;
+    uop_ready = 1;
+    stream_offer = 0;
+    drive_stream();
+    stream_q.delete();
+    staged.delete();
+
+    @(posedge clk);
+    #1;
+    redirect.valid = 1;
+    redirect.flush_all = 1;
+    redirect.cause = CAUSE_EXCEPTION;
+    redirect.ftq_idx = ftq_idx_t'(DEPTH - 1);
+    @(posedge clk);
+    #1;
+    redirect.valid = 0;
+    redirect.flush_all = 0;
+
+    // addi a0, a0, 1 on the last parcel of a page, then a page of c.nop
+    page = (REGION + 64'h1000) >> 1;
+    memory[page-1] = 16'h0513;
+    memory[page] = 16'h0015;
+    for (int p = 1; p < BLOCK_PARCELS; p++) memory[page+p] = 16'h0001;
+
+    first = '{default: '0};
+    first.idx = '0;
+    first.start = vaddr_t'(REGION + 64'h0ffe);
+    first.end_off = '0;
+    first.target = vaddr_t'(REGION + 64'h1000);
+    second = '{default: '0};
+    second.idx = ftq_idx_t'(1);
+    second.start = vaddr_t'(REGION + 64'h1000);
+    second.end_off = OFF_W'(BLOCK_PARCELS - 1);
+    second.target = second.start + vaddr_t'(2 * BLOCK_PARCELS);
+
+    for (int index = 0; index < 2; index++) begin
+      block_t b;
+
+      b = (index == 0) ? first : second;
+      pred_table[b.idx] = '0;
+      pred_table[b.idx].end_off = b.end_off;
+      pred_table[b.idx].target = b.target;
+      current = b;
+      current_hit = (index == 1) && hit;
+      decision_lag = (index == 1) ? lag : 0;
+      for (int p = 0; p < BLOCK_PARCELS; p++) begin
+        current_data[16*p+:16] = read_parcel(b.start + vaddr_t'(2 * p));
+      end
+      current_valid = 1;
+      fresh = 1;
+      shown = 0;
+      for (int cycle = 0; cycle < 40 && !shown; cycle++) begin
+        #3;
+        if (index == 1 && uop_valid[0] && uop[0].pc == first.start) begin
+          latency = cycle;
+          shown   = 1;
+        end
+        taken = current_valid && blk.ready;
+        if (index == 0 && taken) shown = 1;
+        @(posedge clk);
+        #1;
+        fresh = 0;
+        if (taken) current_valid = 0;
+        if (decision_lag > 0) decision_lag--;
+      end
+    end
+    current_valid = 0;
+    current_hit   = 0;
+    decision_lag  = 0;
+    if (latency < 0) begin
+      errors++;
+      $display("%0t ERROR straddler of %h never presented (hit %b, lag %0d)", $time, first.start,
+               hit, lag);
+    end
+  endtask
+
   // stimulus, redirects and checking
   initial begin
     uop_t want;
@@ -891,6 +980,9 @@ module tb_nfe_decode_smoke
     bit take;
     bit do_fix;
     bit do_flush;
+    int latency_ref;
+    int latency_miss;
+    int latency_hit;
 
     trace = $test$plusargs("trace");
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = READY_PCT;
@@ -898,6 +990,7 @@ module tb_nfe_decode_smoke
     hits = 0;
     hit_straddles = 0;
     current_hit = 0;
+    decision_lag = 0;
     stream_offer = 0;
     uoc_offer = 0;
     drive_stream();
@@ -962,6 +1055,7 @@ module tb_nfe_decode_smoke
         while (staged.size() > 0) stream_q.push_back(staged.pop_front());
       end
       if (take) current_valid = 0;
+      if (decision_lag > 0) decision_lag--;
       if (do_flush) begin
         current_valid = 0;
         restart(named);
@@ -1113,6 +1207,17 @@ module tb_nfe_decode_smoke
 
     check_reset_quiet();
 
+    // the straddler does not wait for the decision of the block that completes it
+    straddle_latency(0, 0, latency_ref);
+    straddle_latency(0, 2, latency_miss);
+    straddle_latency(1, 2, latency_hit);
+    $display(
+        "straddler latency %0d cycles, %0d and %0d with the decision of a miss and a hit 2 cycles late",
+        latency_ref, latency_miss, latency_hit);
+    if (latency_miss != latency_ref || latency_hit != latency_ref) begin
+      errors++;
+      $display("ERROR straddler waited for the decision of the block that completes it");
+    end
 
     $display(
         "blocks %0d hits %0d (%0d completing a straddle) uops %0d fused %0d faults %0d corrections %0d flushes %0d straddles %0d full %0d",

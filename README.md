@@ -249,6 +249,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | mutant rows 143, 145, 148 and 150 of the ITLB and the I-cache tag stage survive | row 148 removes the page-end term of the line-crossing check, which no block needs because none crosses a page. Rows 143 and 145 let a walk fault record clear early or a lookup beside an install start a walk, which only adds walks. Row 150 drops the wrong set on a data parity error in the second line of a crossing block, which no run produces; see the notes of the rows |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
+| a redirect to a 32-bit instruction on the last parcel of a page reaches the queue head in 9 cycles through the I-cache and decoder (target 8), in M mode with both lines in the I-cache, on a program outside the suite whose indirect calls mispredict to two functions starting at a page end minus 2 (192 of 192 warm redirects, 10 before this release) | the target's block holds one parcel, so s0 writes it and the block of the next page in consecutive cycles, and the second block reaches `nfe_align` one cycle after the first. The straddler needs that block's first parcel, so `nfe_align` loads it five cycles after the one with `redirect_valid_i` high instead of four, and it reaches the head one cycle after an ordinary decoded target. `nfe_align` no longer waits for the second block's decision, which for a hit waits for the straddle report. Meeting 8 would need the first parcel of the next page in the cycle of the first block, which the one-block-per-cycle I-cache does not give |
 
 Weaknesses found by the unit designers, the verifiers, the reviews and the
 runs, none of which fails a test:
@@ -271,6 +272,7 @@ runs, none of which fails a test:
 | an install released after four held cycles in a row, when a second redirect falls within them, can meet the launch of the second to fourth block after that redirect | that block reads again, two cycles late. The first block after a redirect never meets an install, and no run showed a slow hit redirect from it |
 | a training hold delays every step already taken by one cycle | a lookup after the hold may miss a write that it would otherwise have seen |
 | when the successor write buffer is full, its oldest write takes the bank and the lookup it meets gets no hint | costs at most the bubble that a replay would |
+| a block reached by falling through across 2^40 without translation takes the sign extension of its 41-bit start as PC and trap value of its access fault (0xffffff0000000000 where Spike gives 0x0000010000000000) | only the trap value of a straddler into such a block is built on 64 bits. Spike's default memory ends far below 2^40, so no harness run reaches it |
 | the micro-op cache misses by design on a straddling instruction whose tail lies beyond its own block's line, on a fall-through boundary between a LUI or AUIPC and its ADDI, and on a decoded block that arrives while the build buffer is still writing | lower hit rate |
 | the micro-op cache tags are about 33,000 flops (87 a line), and at `UOC_SETS` 64 half of each 64-row data macro is unused | area |
 | the I-cache data check bits are 8,192 flops, and a tag parity error clears one way per cycle | area, and a re-read per way on a multi-way error |
