@@ -143,7 +143,7 @@ high and no mispredict.
 | redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 699 of calltree, all 533, 467, 139, 105, 85, 95 and 417 of the seven random lines with `--expect-hit-latency 5`, all 392 of the seed 41 line, all 599 of `redirect_meets_training`). `uoc_hit_itlb_walk` counts 225 hit redirects apart, whose first block waited for a walk (up to 23 cycles) | bb4_128_mispredict line above, calltree, the random lines with `--expect-hit-latency 5`, `--elf obj/cases/uoc_hit_itlb_walk.elf --seed 1 --expect-hit-latency 5`, `--elf obj/cases/redirect_meets_training.elf --seed 1 --ready 100 --expect-hit-latency 5` |
 | redirect to first micro-op, I-cache and decoder, line present | 8 cycles | 8 (calltree min and most often) | calltree |
 | micro-op cache hit rate, footprint half the capacity, with the lines it needs when every window is packed six micro-ops to a line | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass, 289 lines); 93.41% and 91.92% with random entry offsets and 8- and 4-instruction blocks (325 lines with three sets over six, and 397 lines, more than the cache has); 38.10% on a straight loop of 32-bit instructions with its head at byte 4 of a window (289 lines); 97.45% on RVC-dense windows with fused pairs (266 lines) | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf`, `obj/cases/uoc_half_straight_head4.elf`, `obj/cases/uoc_half_rvc_fused.elf` likewise |
-| micro-ops per cycle, RVC-dense straight loop in which every block completes a 32-bit instruction begun on parcel 15 of the block before | result only | 3.528, against 4.290 before the micro-op cache decision was registered and 3.770 while such an instruction took a decode group of its own. Sustained delivery 3.702 (4.570 and 3.975). The micro-op cache streamed 34.03% of the blocks in all three. A hit that waits behind decoded blocks now keeps the data macros it was read from, so a later hit that needs another row of them waits, and `nfe_align` waits behind it | `--elf obj/cases/decode_straddle_groups.elf --seed 1 --ready 100` |
+| micro-ops per cycle, RVC-dense straight loop in which every block completes a 32-bit instruction begun on parcel 15 of the block before | result only | 3.904, against 3.528 while `nfe_align` completed such an instruction only together with the next block's decision, 4.290 before the micro-op cache decision was registered and 3.770 while such an instruction took a decode group of its own. Sustained delivery 4.127 (3.702, 4.570 and 3.975). The micro-op cache streamed 34.03% of the blocks in all four. A hit that waits behind decoded blocks now keeps the data macros it was read from, so a later hit that needs another row of them waits, and `nfe_align` waits behind it | `--elf obj/cases/decode_straddle_groups.elf --seed 1 --ready 100` |
 | branch MPKI, calltree | result only | 22.5 (39.7 with the bimodal base alone, measured before this release) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | branch MPKI, switch dispatch and function-table calls | result only | 43.1, mostly indirect calls of which half are random | `--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70` |
 | micro-ops per cycle, calltree | result only | 0.93 | calltree |
