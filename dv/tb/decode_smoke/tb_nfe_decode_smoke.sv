@@ -8,6 +8,8 @@ module tb_nfe_decode_smoke
 
   localparam int unsigned DEPTH = 48;
   localparam longint unsigned REGION = 64'h0000_1000;
+  // the last parcels below 2^40, where a fall-through start wraps in 41 bits
+  localparam longint unsigned TOP_REGION = 64'h0000_00ff_ffff_ffe0;
 
   import "DPI-C" function int tb_ref_decode(
     longint unsigned pc,
@@ -161,6 +163,9 @@ module tb_nfe_decode_smoke
   // every block is looked up in the cycle it is made
   bit fresh;
 
+  // cycles for which a block is shown without its decision
+  int decision_lag;
+
   assign lookup.valid = fresh && !redirect.valid;
   assign lookup.ftq_idx = current.idx;
   assign lookup.start = current.start;
@@ -174,7 +179,7 @@ module tb_nfe_decode_smoke
   assign lookup.line_set = '0;
   assign lookup.line_way = '0;
 
-  assign decision.dec_valid = current_valid;
+  assign decision.dec_valid = current_valid && (decision_lag == 0);
   assign decision.dec_ftq_idx = current.idx;
   assign decision.dec_hit = current_hit;
   assign decision.dec_skip = 1'b0;
@@ -519,7 +524,11 @@ module tb_nfe_decode_smoke
       part_valid = 0;
       straddles++;
       if (b.fault && b.fault_off == 0) begin
-        push_inst(make_fault(part_pc, part_idx, part_off, b.cause, b.start, 0, part_next));
+        inst_t fault;
+
+        fault = make_fault(part_pc, part_idx, part_off, b.cause, b.start, 0, part_next);
+        fault.tval = pc_of(part_pc) + 64'd2;
+        push_inst(fault);
         align_stopped = 1;
         return;
       end
@@ -654,6 +663,11 @@ module tb_nfe_decode_smoke
       b.cause = (pick(2) == 0) ? EXC_INSTR_ACCESS_FAULT : EXC_INSTR_PAGE_FAULT;
       b.fault_off = (pick(3) == 0) ? '0 : OFF_W'(pick(int'(b.end_off) + 1));
     end
+    if (start[VA_W-1]) begin
+      b.fault = 1;
+      b.cause = EXC_INSTR_ACCESS_FAULT;
+      b.fault_off = '0;
+    end
     return b;
   endfunction
 
@@ -673,7 +687,8 @@ module tb_nfe_decode_smoke
     stream_q.delete();
     mode = FEED;
     next_idx = idx_next(named);
-    next_start = vaddr_t'(REGION + 2 * pick(8192));
+    next_start = (pick(8) == 0) ? vaddr_t'(TOP_REGION + 2 * pick(16)) :
+        vaddr_t'(REGION + 2 * pick(8192));
     flushes++;
   endfunction
 
@@ -733,6 +748,7 @@ module tb_nfe_decode_smoke
     real_path = (mode == FEED) || (mode == WAIT_DRAIN && !align_stopped && !fix_pending);
     b = predict(next_idx, next_start, real_path);
     current_hit = 0;
+    decision_lag = (pick(100) < 20) ? 1 + pick(3) : 0;
     staged.delete();
     if (real_path) begin
       int first_new;
@@ -807,6 +823,156 @@ module tb_nfe_decode_smoke
     );
   endfunction
 
+  // queue reset while micro-ops wait for rename
+  task automatic check_reset_quiet();
+    stream_t write;
+
+    current_valid = 0;
+    uop_ready = 0;
+    stream_offer = 0;
+    drive_stream();
+    redirect.valid = 1;
+    redirect.flush_all = 1;
+    redirect.cause = CAUSE_EXCEPTION;
+    redirect.ftq_idx = ftq_idx_t'(DEPTH - 1);
+    @(posedge clk);
+    #1;
+    redirect.valid = 0;
+    redirect.flush_all = 0;
+    write.idx = uoc_wr.expect_idx;
+    write.uop_v = '0;
+    write.uop = '0;
+    write.block_end = 1;
+    for (int lane = 0; lane < DELIVER_W; lane++) begin
+      write.uop_v[lane] = 1'b1;
+      write.uop[lane].pc = vaddr_t'(REGION + 2 * lane);
+      write.uop[lane].rvc = 1'b1;
+      write.uop[lane].fu = FU_ALU;
+      write.uop[lane].ftq_idx = write.idx;
+      write.uop[lane].offset = OFF_W'(lane);
+      write.uop[lane].last = (lane == DELIVER_W - 1);
+    end
+    stream_q.delete();
+    stream_q.push_back(write);
+    stream_offer = 1;
+    drive_stream();
+    #3;
+    if (!uoc_wr.valid) begin
+      errors++;
+      $display("%0t ERROR reset case: queue did not take the group", $time);
+    end
+    @(posedge clk);
+    #1;
+    void'(stream_q.pop_front());
+    stream_offer = 0;
+    drive_stream();
+    #3;
+    if (uop_valid != '1) begin
+      errors++;
+      $display("%0t ERROR reset case: slots %b presented before reset", $time, uop_valid);
+    end
+
+    for (int cycle = 0; cycle < 3; cycle++) begin
+      @(posedge clk);
+      #1;
+      rst = (cycle < 2);
+      #3;
+      if (uop_valid != '0) begin
+        errors++;
+        if (rst) $display("%0t ERROR slots %b presented in reset", $time, uop_valid);
+        else
+          $display("%0t ERROR slots %b presented in the first cycle after reset", $time, uop_valid);
+      end
+    end
+    while (expected.size() > 0) void'(expected.pop_front());
+    reset_model();
+  endtask
+
+  // cycles from the first showing of a block to the head presenting the straddler it completes,
+  // with the block's decision held back for lag cycles
+  task automatic straddle_latency(bit hit, int lag, output int latency);
+    block_t first;
+    block_t second;
+    bit shown;
+    bit taken;
+    longint unsigned page;
+
+    latency = -1;
+    uop_ready = 1;
+    stream_offer = 0;
+    drive_stream();
+    stream_q.delete();
+    staged.delete();
+
+    @(posedge clk);
+    #1;
+    redirect.valid = 1;
+    redirect.flush_all = 1;
+    redirect.cause = CAUSE_EXCEPTION;
+    redirect.ftq_idx = ftq_idx_t'(DEPTH - 1);
+    @(posedge clk);
+    #1;
+    redirect.valid = 0;
+    redirect.flush_all = 0;
+
+    // addi a0, a0, 1 on the last parcel of a page, then a page of c.nop
+    page = (REGION + 64'h1000) >> 1;
+    memory[page-1] = 16'h0513;
+    memory[page] = 16'h0015;
+    for (int p = 1; p < BLOCK_PARCELS; p++) memory[page+p] = 16'h0001;
+
+    first = '{default: '0};
+    first.idx = '0;
+    first.start = vaddr_t'(REGION + 64'h0ffe);
+    first.end_off = '0;
+    first.target = vaddr_t'(REGION + 64'h1000);
+    second = '{default: '0};
+    second.idx = ftq_idx_t'(1);
+    second.start = vaddr_t'(REGION + 64'h1000);
+    second.end_off = OFF_W'(BLOCK_PARCELS - 1);
+    second.target = second.start + vaddr_t'(2 * BLOCK_PARCELS);
+
+    for (int index = 0; index < 2; index++) begin
+      block_t b;
+
+      b = (index == 0) ? first : second;
+      pred_table[b.idx] = '0;
+      pred_table[b.idx].end_off = b.end_off;
+      pred_table[b.idx].target = b.target;
+      current = b;
+      current_hit = (index == 1) && hit;
+      decision_lag = (index == 1) ? lag : 0;
+      for (int p = 0; p < BLOCK_PARCELS; p++) begin
+        current_data[16*p+:16] = read_parcel(b.start + vaddr_t'(2 * p));
+      end
+      current_valid = 1;
+      fresh = 1;
+      shown = 0;
+      for (int cycle = 0; cycle < 40 && !shown; cycle++) begin
+        #3;
+        if (index == 1 && uop_valid[0] && uop[0].pc == first.start) begin
+          latency = cycle;
+          shown   = 1;
+        end
+        taken = current_valid && blk.ready;
+        if (index == 0 && taken) shown = 1;
+        @(posedge clk);
+        #1;
+        fresh = 0;
+        if (taken) current_valid = 0;
+        if (decision_lag > 0) decision_lag--;
+      end
+    end
+    current_valid = 0;
+    current_hit   = 0;
+    decision_lag  = 0;
+    if (latency < 0) begin
+      errors++;
+      $display("%0t ERROR straddler of %h never presented (hit %b, lag %0d)", $time, first.start,
+               hit, lag);
+    end
+  endtask
+
   // stimulus, redirects and checking
   initial begin
     uop_t want;
@@ -814,6 +980,9 @@ module tb_nfe_decode_smoke
     bit take;
     bit do_fix;
     bit do_flush;
+    int latency_ref;
+    int latency_miss;
+    int latency_hit;
 
     trace = $test$plusargs("trace");
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = READY_PCT;
@@ -821,6 +990,7 @@ module tb_nfe_decode_smoke
     hits = 0;
     hit_straddles = 0;
     current_hit = 0;
+    decision_lag = 0;
     stream_offer = 0;
     uoc_offer = 0;
     drive_stream();
@@ -885,6 +1055,7 @@ module tb_nfe_decode_smoke
         while (staged.size() > 0) stream_q.push_back(staged.pop_front());
       end
       if (take) current_valid = 0;
+      if (decision_lag > 0) decision_lag--;
       if (do_flush) begin
         current_valid = 0;
         restart(named);
@@ -1032,6 +1203,20 @@ module tb_nfe_decode_smoke
       errors++;
       $display("ERROR %0d expected micro-ops never delivered, next %s", expected.size(), show(
                expected[0]));
+    end
+
+    check_reset_quiet();
+
+    // the straddler does not wait for the decision of the block that completes it
+    straddle_latency(0, 0, latency_ref);
+    straddle_latency(0, 2, latency_miss);
+    straddle_latency(1, 2, latency_hit);
+    $display(
+        "straddler latency %0d cycles, %0d and %0d with the decision of a miss and a hit 2 cycles late",
+        latency_ref, latency_miss, latency_hit);
+    if (latency_miss != latency_ref || latency_hit != latency_ref) begin
+      errors++;
+      $display("ERROR straddler waited for the decision of the block that completes it");
     end
 
     $display(

@@ -149,7 +149,7 @@ point.
 | redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 699 of calltree, all 533, 467, 139, 105, 85, 95 and 417 of the seven random lines with `--expect-hit-latency 5`, all 392 of the seed 41 line, all 599 of `redirect_meets_training`). `uoc_hit_itlb_walk` counts 225 hit redirects apart, whose first block waited for a walk (up to 23 cycles) | bb4_128_mispredict line above, calltree, the random lines with `--expect-hit-latency 5`, `--elf obj/cases/uoc_hit_itlb_walk.elf --seed 1 --expect-hit-latency 5`, `--elf obj/cases/redirect_meets_training.elf --seed 1 --ready 100 --expect-hit-latency 5` |
 | redirect to first micro-op, I-cache and decoder, with the block's lines in the I-cache and its translation in the ITLB | 8 cycles | 10 on page-straddling targets: all 245 counted redirects to the function of `decode_redirect_page_end` whose first instruction is a 32-bit instruction on the last parcel of a page, all 245 of `decode_redirect_page_end_sv39` (the same targets in S mode on 4 KiB pages) and 1 of the 194 of random seed 7; 9 on 2 of the 366 of random seed 5. 8 on every other counted redirect: the decoded mid-page control of both cases, all 17 of calltree, 1 of bb4_128_mispredict, 7 of `uoc_hit_itlb_walk`, 604 of `redirect_meets_training` and all 474, 230, 102, 105, 112 and 540 of the other random lines. The 16-bit page-end control and the other mid-page function were streamed. Redirects whose block's lines were read or whose pages were walked are counted apart | `--elf obj/cases/decode_redirect_page_end.elf --seed 1 --expect-hit-latency 5 --expect-decode-latency 8`, `decode_redirect_page_end_sv39` likewise, calltree and the lines with `--expect-hit-latency 5`, each with `--expect-decode-latency 8` (`make test`) |
 | micro-op cache hit rate, footprint half the capacity, with the lines it needs when every window is packed six micro-ops to a line | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass, 289 lines); 93.41% and 91.92% with random entry offsets and 8- and 4-instruction blocks (325 lines with three sets over six, and 397 lines, more than the cache has); 38.10% on a straight loop of 32-bit instructions with its head at byte 4 of a window (289 lines); 97.45% on RVC-dense windows with fused pairs (266 lines) | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf`, `obj/cases/uoc_half_straight_head4.elf`, `obj/cases/uoc_half_rvc_fused.elf` likewise |
-| micro-ops per cycle, RVC-dense straight loop in which every block completes a 32-bit instruction begun on parcel 15 of the block before | result only | 3.528, against 4.290 before the micro-op cache decision was registered and 3.770 while such an instruction took a decode group of its own. Sustained delivery 3.702 (4.570 and 3.975). The micro-op cache streamed 34.03% of the blocks in all three. A hit that waits behind decoded blocks now keeps the data macros it was read from, so a later hit that needs another row of them waits, and `nfe_align` waits behind it | `--elf obj/cases/decode_straddle_groups.elf --seed 1 --ready 100` |
+| micro-ops per cycle, RVC-dense straight loop in which every block completes a 32-bit instruction begun on parcel 15 of the block before | result only | 3.904, against 3.528 while `nfe_align` completed such an instruction only together with the next block's decision, 4.290 before the micro-op cache decision was registered and 3.770 while such an instruction took a decode group of its own. Sustained delivery 4.127 (3.702, 4.570 and 3.975). The micro-op cache streamed 34.03% of the blocks in all four. A hit that waits behind decoded blocks now keeps the data macros it was read from, so a later hit that needs another row of them waits, and `nfe_align` waits behind it | `--elf obj/cases/decode_straddle_groups.elf --seed 1 --ready 100` |
 | branch MPKI, calltree | result only | 22.5 (39.7 with the bimodal base alone, measured before this release) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | branch MPKI, switch dispatch and function-table calls | result only | 43.1, mostly indirect calls of which half are random | `--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70` |
 | micro-ops per cycle, calltree | result only | 0.93 | calltree |
@@ -277,6 +277,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | mutant rows 143, 145, 148 and 150 of the ITLB and the I-cache tag stage survive | row 148 removes the page-end term of the line-crossing check, which no block needs because none crosses a page. Rows 143 and 145 let a walk fault record clear early or a lookup beside an install start a walk, which only adds walks. Row 150 drops the wrong set on a data parity error in the second line of a crossing block, which no run produces; see the notes of the rows |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
+| a redirect to a 32-bit instruction on the last parcel of a page reaches the queue head in 9 cycles through the I-cache and decoder (target 8), in M mode with both lines in the I-cache, on a program outside the suite whose indirect calls mispredict to two functions starting at a page end minus 2 (192 of 192 warm redirects, 10 before this release) | the target's block holds one parcel, so s0 writes it and the block of the next page in consecutive cycles, and the second block reaches `nfe_align` one cycle after the first. The straddler needs that block's first parcel, so `nfe_align` loads it five cycles after the one with `redirect_valid_i` high instead of four, and it reaches the head one cycle after an ordinary decoded target. `nfe_align` no longer waits for the second block's decision, which for a hit waits for the straddle report. Meeting 8 would need the first parcel of the next page in the cycle of the first block, which the one-block-per-cycle I-cache does not give |
 
 Weaknesses found by the unit designers, the verifiers, the reviews and the
 runs, none of which fails a test:
@@ -298,6 +299,7 @@ runs, none of which fails a test:
 | an install released after four held cycles in a row, when a second redirect falls within them, can meet the launch of the second to fourth block after that redirect | that block reads again, two cycles late. The first block after a redirect never meets an install, and no run showed a slow hit redirect from it |
 | a training hold delays every step already taken by one cycle | a lookup after the hold may miss a write that it would otherwise have seen |
 | when the successor write buffer is full, its oldest write takes the bank and the lookup it meets gets no hint | costs at most the bubble that a replay would |
+| a block reached by falling through across 2^40 without translation takes the sign extension of its 41-bit start as PC and trap value of its access fault (0xffffff0000000000 where Spike gives 0x0000010000000000) | only the trap value of a straddler into such a block is built on 64 bits. Spike's default memory ends far below 2^40, so no harness run reaches it |
 | the micro-op cache misses by design on a straddling instruction whose tail lies beyond its own block's line, on a fall-through boundary between a LUI or AUIPC and its ADDI, and on a decoded block that arrives while the build buffer is still writing | lower hit rate |
 | the micro-op cache tags are about 33,000 flops (87 a line), and at `UOC_SETS` 64 half of each 64-row data macro is unused | area |
 | the I-cache data check bits are 8,192 flops, and a tag parity error clears one way per cycle | area, and a re-read per way on a multi-way error |
