@@ -541,7 +541,7 @@ Timing
 ~~~~~~
 
 The credit compare is an exception to the rule for signals between units (see
-Memories and timing). The path starts at the queue flops (``expect_idx``,
+Unit boundaries). The path starts at the queue flops (``expect_idx``,
 ``free``, ``open``) and the producer registers, runs through the producer's
 compare to its ``valid`` and ends at the entry enables, pointers and counts of
 the queue. The producer has 60% of the cycle for the compare and the write
@@ -993,11 +993,14 @@ rule for the signals between units. Such a signal may take 40% of the cycle
 (1,000 ps) in the unit that drives it, from a flop or macro output to the
 output port, and 60% (1,500 ps) in the unit that receives it, from the input
 port to a flop or macro pin, so no unit has a combinational path from an input
-port to an output port. The exceptions are the three paths of the first table
-below and the fetch-side paths of the second. Each has a
-budget on both sides, which add up to one cycle at most, and is also listed
-in ``syn/units/<module>.sdc`` of the unit it passes, which sets the delays of
-its ports.
+port to an output port. The exceptions are listed in the table below, with
+the time in ps that each unit on the path may take. A path that crosses
+several units in one cycle, such as a bypass from s0 or s1 into the fetch
+side, divides the cycle among all of them, and the budgets of every row add
+up to exactly one cycle. The arrival time of each exception signal is kept
+once, in ``syn/units/boundary.sdc``. The ``syn/units/<module>.sdc`` of the
+driving unit sets an output delay of the cycle less that time, and that of
+each receiving unit an input delay of that time.
 
 A unit that can stop a sender drives its ready from a flop and takes a
 transfer that arrives in the cycle after ready fell into a skid register, as
@@ -1014,42 +1017,59 @@ its training hold alone and the FTQ trains only a valid entry, and
 ``nfe_ftq`` drives ``ev_full_o`` without the debug halt, which ``nfe_ctrl``
 applies to the event.
 
-=================================== ================ ================ ============================
-The fetch side has the exceptions below, with the time in ps that each unit
-on the path may take. A path of a bypass from s0 or s1 into the fetch side
-takes its whole budget within one cycle.
+======================================== ========================== ========================== ========================================
+path                                     driving side               receiving side             reason
+======================================== ========================== ========================== ========================================
+``s0_wr`` of ``nfe_bpu`` through the     ``nfe_bpu`` 1,500,         ``nfe_icache`` 800 to the  the fetch side takes the block that s0
+bypass select of ``nfe_ftq`` to          ``nfe_ftq`` 200            launch and prefetch        writes in the same cycle, and the s1
+``f_valid`` and ``pf_valid``                                        registers                  override gates the write
+``f_valid`` on through the I-cache       as above, then             ``nfe_uoc`` 550            the micro-op cache reads its tags in the
+launch to ``uoc_lookup.read``            ``nfe_icache`` 250                                    launch cycle
+``s0_start`` through the fetch and       ``nfe_bpu`` 400,           ``nfe_itlb`` 1,700 to the  the ITLB and the micro-op cache match
+prefetch bypass (``f_start``,            ``nfe_ftq`` 200,           registered answer,         the block in its launch cycle
+``pf_start``) to the launch start        ``nfe_icache`` 200         ``nfe_uoc`` 1,700 to the
+(``itlb_fetch.vaddr``,                                              tag match and the data
+``itlb_prefetch.vaddr``,                                            macro enables
+``uoc_lookup.read_start``)
+``s0_pred`` through the prefetch bypass  ``nfe_bpu`` 800,           ``nfe_ftq`` 1,100 to the   the take needs the line count of the
+(``pf_pred``) to ``pf_take``             ``nfe_ftq`` 200,           prefetch pointer           bypassed block
+                                         ``nfe_icache`` 400
+final end from the BTB read in s1        ``nfe_bpu`` 1,000,         ``nfe_icache`` 900 to the  the tag stage meets s1 of the same block
+through the s1 rewrite bypass of the FTQ ``nfe_ftq`` 600            tag stage registers
+read port (``ftq_rd.pred``)
+final end on through the line-crossing   as above, then             ``nfe_uoc`` 550            the line reports go to the micro-op
+check to ``inval`` and ``uoc_lookup``    ``nfe_icache`` 350                                    cache in the cycle of the tag compare,
+                                                                                               as inclusion requires, and the lookup
+                                                                                               sits in the tag stage
+ITLB answer through the tag compare and  ``nfe_itlb`` 1,000,        ``nfe_uoc`` 550            as for the final end
+parity check to the parity drop report   ``nfe_icache`` 950
+(``inval``) and ``uoc_lookup``
+fill install through the presence check  ``nfe_icache`` 1,950       ``nfe_uoc`` 550            a replaced line is reported in the cycle
+and the victim choice to the replacement                                                       of its install, as inclusion requires
+report (``inval``)
+``satp_i`` and ``priv_i`` to             top-level input 1,000,     ``nfe_uoc`` 1,150 to the   the tag match of the launch cycle
+``uoc_lookup.translated`` and            ``nfe_icache`` 350         tag match                  compares the translation mode and the
+``uoc_lookup.asid``                                                                            ASID
+redirect register of ``nfe_ctrl``        ``nfe_ctrl`` 200, then     ``nfe_align`` 1,500,       the output block, the lookup and the
+(``valid``, ``cause``) to ``blk.valid``, ``nfe_icache`` 800, 1,750  ``nfe_uoc`` 550 and        prefetch take follow the redirect of
+to ``uoc_lookup.valid`` and the FENCE.I  and 1,200                  ``nfe_ftq`` 1,100          their own cycle, and a FENCE.I is
+report (``inval``), and through the                                                            reported in that cycle
+prefetch's fill allocation to
+``ftq.pf_take``
+``redirect.ftq_idx`` through the entry   ``nfe_ctrl`` 100,          ``nfe_bpu`` 1,700 to the   s0 restores the history and the return
+read of ``nfe_ftq`` to ``repair_start``, ``nfe_ftq`` 700            history, stack and s0      stack from the redirected entry in the
+``repair_pred`` and ``repair_snap``                                 registers                  redirect cycle, so that the hashes of
+                                                                                               the next cycle use them
+credit of ``nfe_uopq`` (``expect_idx``,  ``nfe_uopq`` 200, then     ``nfe_uopq`` 1,000 to the  the queue admits blocks in FTQ order,
+``free``, ``open``) through the compare  ``nfe_uoc_stream`` or      entry enables, pointers    and the producer learns in the same
+of a producer to its valid               ``nfe_uopq_decode_stage``  and counts                 cycle whether its write was taken
+                                         1,300
+======================================== ========================== ========================== ========================================
 
-=============================================== ======================== ===========================
-path                                            driving units            receiving unit
-=============================================== ======================== ===========================
-final end of a block from the BTB read in s1,   ``nfe_bpu`` and          ``nfe_icache`` 900, to the
-through the s1 rewrite bypass of the FTQ read   ``nfe_ftq`` 1,600        flops of the tag stage
-port (``ftq_rd.pred``) into the tag stage                                outcome
-start of the block that s0 writes, through the  ``nfe_ftq`` 600,         ``nfe_itlb`` 1,700, to the
-fetch bypass (``ftq.f_start``) and the launch   ``nfe_icache`` 200       registered answer
-start (``itlb_fetch.vaddr``) to the ITLB match
-start of a block through the prefetch bypass    ``nfe_ftq`` 600,         ``nfe_itlb`` 1,700
-(``ftq.pf_start``) to ``itlb_prefetch.vaddr``   ``nfe_icache`` 200
-start and s0 prediction of a block through the  ``nfe_bpu`` and          ``nfe_ftq`` 1,100, to the
-prefetch bypass, whose line count the take      ``nfe_ftq`` 1,000,       prefetch pointer
-needs (``ftq.pf_take``)                         ``nfe_icache`` 400
-redirect register of ``nfe_ctrl`` to            ``nfe_ctrl`` 200,        1,500, ``nfe_uoc`` 550
-``blk.valid`` and ``uoc_lookup.valid``, to the  ``nfe_icache`` 800       and ``nfe_ftq`` 1,100 for
-FENCE.I report (``inval``) and through the                               ``ftq.pf_take``
-prefetch's fill allocation to ``ftq.pf_take``
-ITLB answer through the tag compare and parity  ``nfe_itlb`` 1,000,      ``nfe_uoc`` 550
-check to the parity drop report (``inval``)     ``nfe_icache`` 950
-and to the micro-op cache lookup
-(``uoc_lookup``)
-final end through the same logic, and the CSR   ``nfe_bpu`` and          ``nfe_uoc`` 550
-inputs, to ``inval`` and ``uoc_lookup``         ``nfe_ftq`` 1,600,
-                                                ``nfe_icache`` 350
-fill install through the presence check and     ``nfe_icache`` 1,950     ``nfe_uoc`` 550
-the victim choice to the replacement report
-(``inval``)
-=============================================== ======================== ===========================
-
-The reports go to the micro-op cache in the cycle of the tag compare and of the
-install, as inclusion requires, and the micro-op cache lookup sits in the tag
-stage, which is why the last three paths cross the I-cache. The ITLB has no
-exception of its own beyond the bypassed addresses, which arrive at 800 ps.
+A receiver that the table does not name times a signal from the default
+1,000 ps, which is never earlier than the signal arrives, so only the I-cache
+and the FTQ rely on the early redirect register.
+``nfe_uopq_decode_stage`` has no partition top, and its side of the credit
+compare is timed in the whole design only. The parts of ``nfe_uoc`` keep the
+default rule among themselves, except that ``nfe_uoc_tags`` receives
+``uoc_lookup.read`` unchanged as ``lk_read``.
