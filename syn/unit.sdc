@@ -11,8 +11,8 @@ set_input_delay -clock core_clk -min 50 $inputs
 set_output_delay -clock core_clk -max [expr {0.60 * $clk_period}] [all_outputs]
 set_output_delay -clock core_clk -min 50 [all_outputs]
 
-# boundary exceptions of a unit, in syn/units/<module>.sdc; each sets the delays of its named
-# ports and gives the path and both budgets in a comment
+# boundary exceptions of a unit, in syn/units/<module>.sdc, which set the delays of its named
+# ports from the arrival times of syn/units/boundary.sdc
 set exceptions [file join $::env(NFE_ROOT) syn units [regsub {_part$} [current_design] ""].sdc]
 if {[file exists $exceptions]} {
   source $exceptions

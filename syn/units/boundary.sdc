@@ -1,7 +1,8 @@
 # arrival in ps of each boundary exception signal at the ports of its receivers, which is also the
-# time that its driving unit, or the chain of units before it, may take. a driver sets an output
-# delay of the cycle less this time and every receiver an input delay of this time, so the two
-# sides of a signal always add up to one cycle
+# time that its driving unit, or the chain of units before it, may take. the driver sets an
+# output delay of the cycle less this time and each receiver on the path an input delay of this
+# time, so the two sides of a signal add up to one cycle. csr is the top-level input delay of
+# syn/constraint.sdc
 array set arrival {
   s0_write        1500
   s0_start         400
