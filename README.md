@@ -112,7 +112,7 @@ design beside it.
 | `make mutants-equiv` | the equivalence miters of `dv/mutants/equiv` alone |
 | `make model` | runs the Murphi inclusion models (outside CI, needs Debian's rumur) |
 | `make synth` | OpenROAD-flow-scripts synthesis on ASAP7 with `syn/config.mk`, then OpenSTA at the slow corner, and a report of the totals, the worst path and each unit (outside CI, about an hour) |
-| `make synth UNIT=<module>` | the same for one unit alone, from its partition top in `syn/units`, with the boundary budgets of `syn/unit.sdc` and a table of its submodules instead of the units |
+| `make synth UNIT=<module>` | the same for one unit alone, from its partition top in `syn/units`, with the boundary budgets of `syn/unit.sdc` and the exception arrival times of `syn/units/boundary.sdc`, and a table of its submodules instead of the units |
 | `make pnr` | the whole flow (outside CI, not completed, see the known issues) |
 
 `obj/nfe_harness --elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70`
