@@ -173,7 +173,7 @@ exception port as well.
 
 | unit | cells in the whole design, before / after | flop bits, before / after | alone, worst slack before / after (ps) | alone, cells after | worst path alone after |
 | --- | --- | --- | --- | --- | --- |
-| `nfe_uoc` (decision, stream, build, tags) | 1,025,848 / 802,535 | 47,413 / 47,366 | | | |
+| `nfe_uoc` (decision, stream, build, tags) | 1,025,848 / 802,535 | 47,413 / 47,366 | not run / -3,883.7 | 799,290 | build register `part_q` through the write phase to the write data of the metadata register files (register to register) |
 | `nfe_uoc_decide` | | | -4,005.4 / -1,459.9 | 86,045 | `lookup_asid_i` through the launch-cycle tag match to `data_busy_o` and the data macro read enables (input to output) |
 | `nfe_uoc_stream` | | | -768.8 / -941.4 | 229,370 | `load_start_i` of the registered hit straight to the queue write `stream_uop_o` (input to output) |
 | `nfe_uoc_build` | | | -4,223.9 / -4,273.2 | 145,979 | tags of the target set through the write phase to the metadata write (input to output); -1,916.5 register to register |
@@ -253,6 +253,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | `nfe_uoc_stream` alone misses 400 MHz at the slow corner by 941.4 ps (`make synth UNIT=nfe_uoc_stream`, worst path from `load_start_i` to `stream_uop_o`) | the hit decided in the cycle before and the held macro outputs are selected into the queue write in one cycle, so `load_start_i` reaches `stream_uop_o` through the stage, an input-to-output path, and the read register `rd_q` reaches it 119.3 ps late. The credit compare passes (`stream_valid_o` +79.2 ps) |
 | `nfe_uoc_tags` alone misses 400 MHz at the slow corner by 1,509.4 ps (`make synth UNIT=nfe_uoc_tags`, worst path from `inval_way_i` to `lk_kill_o`) | the I-cache report of the tag stage (1,950 ps) reaches the kill bits of the launch-cycle lookup in the same cycle, an input-to-output path. `lk_set_i` to `lk_kill_o` and `lk_tag_o` (-488.7 ps) and `clr_valid_i` to `lk_kill_o` (-502.9 ps) are input to output under the default budgets between the parts of `nfe_uoc`. `lk_read_i` passes at its 1,950 ps (+500.0 ps) |
 | `nfe_align` alone misses 400 MHz at the slow corner by 2,094.3 ps (`make synth UNIT=nfe_align`, worst path from `blk_data_i` to `uoc_dec_pop_o`) | the block and decision inputs reach the pop, the ready (`blk_ready_o`, -2,072.2 ps) and the straddle report in the same cycle, and `lookup_ftq_idx_i` is passed on to `ftq_rd_idx_o` (-21.4 ps), all input to output. `lookup_valid_i` passes at its 1,950 ps (+199.1 ps) |
+| `nfe_uoc` as a whole alone misses 400 MHz at the slow corner by 3,883.7 ps (`make synth UNIT=nfe_uoc`, 799,290 cells, worst path from `u_build.part_q` to the write data of a metadata register file in `u_tags`) | the write phase of the build (see the next line) is the worst path. The launch-cycle lookup inputs reach the same register files through the decision stage and the build (`lookup_asid_i` -2,759.3 ps, `lookup_read_start_i` -2,633.5 ps, `lookup_read_i` -2,571.9 ps), and so do the I-cache report (`inval_set_i` -2,436.4 ps) and the credit inputs (`stream_free_i` -1,519.2 ps). `lookup_pred_i` reaches the decision queue register 483.4 ps late, and `stream_valid_o` passes (+261.6 ps) |
 | the micro-op cache build alone misses 400 MHz at the slow corner (`make synth UNIT=nfe_uoc_build`: worst slack -4,273.2 ps from `bc_tag_i` to `wr_meta_o`, register to output -3,489.9 ps, register to register -1,916.5 ps, -2,699.0 ps from the I-cache report `inval_set_i` at its 1,950 ps, 145,979 cells) | the write phase searches the tags of its set, decides append, skip and victim and assembles the line, its tag and its metadata row in one cycle, and `lock_ways_i`, `data_busy_i`, the I-cache report and the redirect gate the line write, clears, ageing and fill read in that cycle. The decoder groups, the block records and the macro outputs now reach registers only, with 860 ps or more of slack at the unit's input budget. Splitting the write phase needs a registered search and a registered line, with a check of the tags and locks that change between them, which has not been done |
 | the fetch replay on a micro-op cache data parity error is not built | a data parity error is still found beside the coverage test, over every stored micro-op of the lines a block uses, and turns the block into a miss that invalidates its window, so the parity check has not moved into the stream stage. The replay's priority against redirects, its directed cases (a replay meeting a back-end redirect in the same cycle and in the next), the `--parity-flips` run on streamed data that would exercise it, and the assertion that no micro-op of a block with a parity error reaches the queue are not written. Review findings R24 and R25 wait for it |
 | the rewritten micro-op cache decision and stream stages and the handshake of `nfe_align` have no mutant rows of their own | rows 34, 36, 42, 133 and 135 to 142 left the table with their lines, and no draw has been made over the new lines |
