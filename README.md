@@ -251,7 +251,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | `nfe_uopq` alone misses 400 MHz at the slow corner by 532.4 ps (`make synth UNIT=nfe_uopq`, worst path from `dec_uop_v_i` to `ev_full_o`) | the full event and the delivered valids are computed from the writes and the redirect of the same cycle (`uop_valid_o` from `redirect_valid_i`, -147.8 ps), both input to output. The credit outputs and the producers' valids pass (+90.2 and +327.3 ps) |
 | `nfe_uoc_decide` alone misses 400 MHz at the slow corner by 1,459.9 ps (`make synth UNIT=nfe_uoc_decide`, worst path from `lookup_asid_i` to `data_busy_o`) | the tag match of the launch cycle takes the context (`lookup_asid_i`, `lookup_translated_i`, at 1,350 ps), `lookup_read_i` (1,950 ps) and `lookup_read_start_i` (800 ps) with the tags of `lk_tag_i` and drives the data macro read enables `rd_en_o` and `data_busy_o` in the same cycle, an input-to-output path (-1,459.9, -1,285.7, -1,249.5 and -955.8 ps). The tag-stage fields reach the decision queue register late as well: `lookup_pred_i` by 440.9 ps, `inval_set_i` by 228.1 ps, `lookup_line_way_i` by 149.3 ps and `lookup_line_cross_i` by 108.6 ps |
 | `nfe_uoc_stream` alone misses 400 MHz at the slow corner by 941.4 ps (`make synth UNIT=nfe_uoc_stream`, worst path from `load_start_i` to `stream_uop_o`) | the hit decided in the cycle before and the held macro outputs are selected into the queue write in one cycle, so `load_start_i` reaches `stream_uop_o` through the stage, an input-to-output path, and the read register `rd_q` reaches it 119.3 ps late. The credit compare passes (`stream_valid_o` +79.2 ps) |
-| `nfe_uoc_tags` alone misses 400 MHz at the slow corner by 1,509.4 ps (`make synth UNIT=nfe_uoc_tags`, worst path from `inval_way_i` to `lk_kill_o`) | the I-cache report of the tag stage (1,950 ps) reaches the kill bits of the launch-cycle lookup in the same cycle, an input-to-output path. `lk_set_i` to `lk_kill_o` and `lk_tag_o` (-488.7 ps) and `clr_valid_i` to `lk_kill_o` (-502.9 ps) are input to output under the default budgets between the parts of `nfe_uoc`. `lk_read_i` passes at its 1,950 ps (+500.0 ps) |
+| `nfe_uoc_tags` alone misses 400 MHz at the slow corner by 1,509.4 ps (`make synth UNIT=nfe_uoc_tags`, worst path from `inval_way_i` to `lk_kill_o`) | the I-cache report of the tag stage (1,950 ps) reaches the kill bits of the launch-cycle lookup in the same cycle, an input-to-output path, and the valid flops 11.1 ps late. `lk_set_i` to `lk_kill_o` and `lk_tag_o` (-488.7 ps) and `clr_valid_i` to `lk_kill_o` (-502.9 ps) are input to output under the default budgets between the parts of `nfe_uoc`. `lk_read_i` passes at its 1,950 ps (+500.0 ps) |
 | `nfe_align` alone misses 400 MHz at the slow corner by 2,094.3 ps (`make synth UNIT=nfe_align`, worst path from `blk_data_i` to `uoc_dec_pop_o`) | the block and decision inputs reach the pop, the ready (`blk_ready_o`, -2,072.2 ps) and the straddle report in the same cycle, and `lookup_ftq_idx_i` is passed on to `ftq_rd_idx_o` (-21.4 ps), all input to output. `lookup_valid_i` passes at its 1,950 ps (+199.1 ps) |
 | `nfe_uoc` as a whole alone misses 400 MHz at the slow corner by 3,883.7 ps (`make synth UNIT=nfe_uoc`, 799,290 cells, worst path from `u_build.part_q` to the write data of a metadata register file in `u_tags`) | the write phase of the build (see the next line) is the worst path. The launch-cycle lookup inputs reach the same register files through the decision stage and the build (`lookup_asid_i` -2,759.3 ps, `lookup_read_start_i` -2,633.5 ps, `lookup_read_i` -2,571.9 ps), and so do the I-cache report (`inval_set_i` -2,436.4 ps) and the credit inputs (`stream_free_i` -1,519.2 ps). `lookup_pred_i` reaches the decision queue register 483.4 ps late, and `stream_valid_o` passes (+261.6 ps) |
 | the micro-op cache build alone misses 400 MHz at the slow corner (`make synth UNIT=nfe_uoc_build`: worst slack -4,273.2 ps from `bc_tag_i` to `wr_meta_o`, register to output -3,489.9 ps, register to register -1,916.5 ps, -2,699.0 ps from the I-cache report `inval_set_i` at its 1,950 ps, 145,979 cells) | the write phase searches the tags of its set, decides append, skip and victim and assembles the line, its tag and its metadata row in one cycle, and `lock_ways_i`, `data_busy_i`, the I-cache report and the redirect gate the line write, clears, ageing and fill read in that cycle. The decoder groups, the block records and the macro outputs now reach registers only, with 860 ps or more of slack at the unit's input budget. Splitting the write phase needs a registered search and a registered line, with a check of the tags and locks that change between them, which has not been done |
