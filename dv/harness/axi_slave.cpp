@@ -243,7 +243,7 @@ std::string AxiSlave::observe(const Ports &ports, uint64_t cycle) {
   read.error = false;
   read.resp = 0;
   read.error_beat = rng_() % 4;
-  if (!memory_.in_dram(read.address)) {
+  if (!memory_.in_memory(read.address)) {
     read.error = true;
     read.resp = 3;
   } else if (error_set_.count(read.address)) {

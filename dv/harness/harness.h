@@ -145,6 +145,10 @@ class Memory {
   uint32_t read32(uint64_t address) const;
   void write(uint64_t address, uint64_t data, unsigned bytes);
   bool in_dram(uint64_t address) const { return address >= kDramBase && address < kDramBase + kDramBytes; }
+  // DRAM or a page that a segment of the program occupies outside it
+  bool in_memory(uint64_t address) const;
+  // Spike's -m option for those pages, empty when the program lies in DRAM only
+  std::string spike_memory_option() const;
   uint64_t entry() const { return entry_; }
 
   static constexpr uint64_t kDramBase = 0x80000000ull;
@@ -152,6 +156,7 @@ class Memory {
 
  private:
   std::unordered_map<uint64_t, std::vector<uint8_t>> pages_, initial_;
+  std::set<uint64_t> outside_pages_;
   uint64_t entry_ = 0;
 };
 
@@ -180,7 +185,8 @@ struct LogEntry {
   std::vector<MemWrite> stores;
 };
 
-bool run_spike(const std::string &elf, const std::string &log_path, std::string &err);
+bool run_spike(const std::string &elf, const std::string &log_path, const std::string &host_options,
+               std::string &err);
 bool parse_spike_log(const std::string &log_path, uint64_t entry, std::vector<LogEntry> &boot,
                      std::vector<LogEntry> &program, std::string &err);
 

@@ -239,7 +239,7 @@ int main(int argc, char **argv) {
   // golden log
   std::string log_path = options.work_dir + "/spike.log";
   std::vector<LogEntry> boot, log;
-  if (!run_spike(options.elf, log_path, err)) return finish(false, err);
+  if (!run_spike(options.elf, log_path, memory.spike_memory_option(), err)) return finish(false, err);
   if (!parse_spike_log(log_path, memory.entry(), boot, log, err)) return finish(false, err);
   if (log.empty()) return finish(false, "empty commit log");
   if (!options.max_cycles) options.max_cycles = 200000 + 200 * log.size();

@@ -1,5 +1,6 @@
 #include <elf.h>
 
+#include <cstdio>
 #include <cstring>
 #include <fstream>
 #include <iterator>
@@ -27,6 +28,7 @@ bool Memory::load_elf(const std::string &path, std::string &err) {
   }
 
   pages_.clear();
+  outside_pages_.clear();
   entry_ = header.e_entry;
   for (unsigned i = 0; i < header.e_phnum; i++) {
     Elf64_Phdr segment;
@@ -34,6 +36,8 @@ bool Memory::load_elf(const std::string &path, std::string &err) {
     if (at + sizeof segment > image.size()) break;
     std::memcpy(&segment, image.data() + at, sizeof segment);
     if (segment.p_type != PT_LOAD) continue;
+    for (uint64_t page = segment.p_paddr / kPageBytes; page * kPageBytes < segment.p_paddr + segment.p_memsz; page++)
+      if (!in_dram(page * kPageBytes)) outside_pages_.insert(page);
     for (uint64_t k = 0; k < segment.p_memsz; k++) {
       uint8_t byte = 0;
       if (k < segment.p_filesz && segment.p_offset + k < image.size()) byte = image[segment.p_offset + k];
@@ -42,6 +46,28 @@ bool Memory::load_elf(const std::string &path, std::string &err) {
   }
   initial_ = pages_;
   return true;
+}
+
+bool Memory::in_memory(uint64_t address) const {
+  return in_dram(address) || outside_pages_.count(address / kPageBytes);
+}
+
+std::string Memory::spike_memory_option() const {
+  if (outside_pages_.empty()) return "";
+  char text[64];
+  std::snprintf(text, sizeof text, "-m0x%llx:0x%llx", (unsigned long long)kDramBase, (unsigned long long)kDramBytes);
+  std::string option = text;
+  for (auto page = outside_pages_.begin(); page != outside_pages_.end();) {
+    uint64_t first = *page, count = 0;
+    while (page != outside_pages_.end() && *page == first + count) {
+      ++page;
+      count++;
+    }
+    std::snprintf(text, sizeof text, ",0x%llx:0x%llx", (unsigned long long)(first * kPageBytes),
+                  (unsigned long long)(count * kPageBytes));
+    option += text;
+  }
+  return option;
 }
 
 uint8_t Memory::read8(uint64_t address) const {
@@ -77,7 +103,7 @@ WalkResult sv39_walk(const Memory &memory, uint64_t satp, uint64_t vpn) {
   for (int level = 2; level >= 0; level--) {
     uint64_t index = (vpn >> (9 * level)) & 0x1ff;
     uint64_t address = table + index * 8;
-    if (!memory.in_dram(address)) {
+    if (!memory.in_memory(address)) {
       result.access_fault = true;
       return result;
     }

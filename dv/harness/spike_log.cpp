@@ -54,8 +54,9 @@ bool parse_register(const std::string &token, RegWrite &write) {
 
 }  // namespace
 
-bool run_spike(const std::string &elf, const std::string &log_path, std::string &err) {
-  std::string command = spike_binary() +
+bool run_spike(const std::string &elf, const std::string &log_path, const std::string &host_options,
+               std::string &err) {
+  std::string command = spike_binary() + (host_options.empty() ? "" : " " + host_options) +
                         " --isa=rv64gc --pmpregions=16 --pmpgranularity=4096 --log-commits -l --log=" +
                         log_path + " " + elf + " > " + log_path + ".out 2>&1";
   int status = std::system(command.c_str());

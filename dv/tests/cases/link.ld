@@ -17,4 +17,8 @@ SECTIONS
   . = 0x80300000;
   .far4k : { *(.far4k) }
   _end = .;
+
+  /* the last page below 2^40, for fetches that run into the end of the physical address space */
+  . = 0xfffffff000;
+  .top : { *(.top) }
 }

@@ -117,6 +117,9 @@ design beside it.
 
 `obj/nfe_harness --elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70`
 runs a program through the front end after running it in Spike.
+The pages that a program's segments occupy outside DRAM (0x80000000 to
+0xffffffff) are added to Spike's memory map and to the harness memory, and
+every other address outside DRAM still reads with DECERR.
 
 Spike is not packaged by Debian. The PyPI package `spike`, which ships the
 Spike binary, is the nearest served package and is installed into a virtual
@@ -249,6 +252,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | mutant rows 143, 145, 148 and 150 of the ITLB and the I-cache tag stage survive | row 148 removes the page-end term of the line-crossing check, which no block needs because none crosses a page. Rows 143 and 145 let a walk fault record clear early or a lookup beside an install start a walk, which only adds walks. Row 150 drops the wrong set on a data parity error in the second line of a crossing block, which no run produces; see the notes of the rows |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
+| a 32-bit instruction on the last parcel below 2^40 in M mode, whose second parcel gives an access fault, carries trap value 0xffffff0000000000 instead of 0x10000000000, PC + 2 (`--elf obj/cases/pa_limit_second_parcel.elf --seed 1` and the line after it) | the trap value is the 41-bit fetch address of the second parcel sign-extended, where the interface asks for the 64-bit sum. Listed as failing runs |
 
 Weaknesses found by the unit designers, the verifiers, the reviews and the
 runs, none of which fails a test:
