@@ -116,6 +116,7 @@ struct Options {
   unsigned debug_halts = 0;
   unsigned axi_errors = 0;
   std::vector<uint64_t> reset_at;
+  unsigned reset_on_held = 0;
   unsigned parity_flips = 0;
   bool fill_at_redirect = false;
   double expect_delivery = 0;

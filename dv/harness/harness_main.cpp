@@ -8,6 +8,7 @@
 
 #include "backend.h"
 #include "harness.h"
+#include "held_reset.h"
 #include "pred_model.h"
 
 #if __has_include("progen.h")
@@ -40,7 +41,8 @@ void usage() {
   std::fprintf(stderr,
                "usage: nfe_harness (--elf FILE | --random N) [--seed S] [--resolve A:B] [--ready P]\n"
                "                   [--max-cycles C] [--interrupts N] [--debug-halts N] [--axi-errors N]\n"
-               "                   [--reset-at C1,C2,...] [--parity-flips N] [--upc-target X] [--quiet]\n"
+               "                   [--reset-at C1,C2,...] [--reset-on-held N] [--parity-flips N] [--upc-target X]\n"
+               "                   [--quiet]\n"
                "                   [--fill-at-redirect] [--uoc-parity-flips N] [--expect-delivery UOPS]\n"
                "                   [--expect-hit-rate PERCENT] [--expect-hit-latency CYCLES]\n"
                "                   [--expect-block-start-traps N] [--redirect-pairs N] [--late-mispredict CYCLES]\n"
@@ -123,7 +125,9 @@ bool parse_options(int argc, char **argv, Options &options) {
         position = comma + 1;
       }
       std::sort(options.reset_at.begin(), options.reset_at.end());
-    } else
+    } else if (name == "--reset-on-held" && numeric)
+      options.reset_on_held = unsigned(number);
+    else
       return false;
   }
   return !options.elf.empty() != (options.random_count != 0);
@@ -258,6 +262,7 @@ int main(int argc, char **argv) {
   resets.push_back({0, kInitialReset});
   for (uint64_t at : options.reset_at)
     if (at > resets.back().end + 1) resets.push_back({at, at + 2 + rng() % 4});
+  HeldResets held_resets(options.reset_on_held, rng);
 
   dut_set_parity_flips(options.parity_flips, &stats.committed, log.size());
   dut_set_uoc_parity_flips(options.uoc_parity_flips);
@@ -318,22 +323,14 @@ int main(int argc, char **argv) {
       tlb.drive(ports, cycle);
       backend.drive(ports, cycle);
       axi.align_with_redirect(ports, cycle);
+      if (window == resets.size()) held_resets.drive(ports, cycle);
     }
 
     dut->evaluate(ports);
 
-    // the first reset cycle is before any edge, so outputs are checked from the second
-    if ((in_reset && cycle > resets[window].start) || first_out) {
-      bool any_uop = false;
-      for (unsigned i = 0; i < kSlots; i++) any_uop |= ports.uop_valid[i];
-      if (ports.arvalid || ports.rready || ports.tlb_req_valid || any_uop) {
-        char text[200];
-        std::snprintf(text, sizeof text,
-                      "cycle %llu: %s reset: arvalid %d rready %d tlb_req_valid %d uop_valid %d, all must be low",
-                      (unsigned long long)cycle, in_reset ? "in" : "first cycle after", ports.arvalid,
-                      ports.rready, ports.tlb_req_valid, any_uop);
-        failure = text;
-      }
+    // no edge precedes cycle 0, so the power-up reset is checked from its second cycle
+    if ((in_reset && cycle > 0) || first_out) {
+      failure = reset_port_check(ports, cycle, in_reset);
     } else if (!in_reset) {
       std::string problem = axi.observe(ports, cycle);
       if (problem.empty()) problem = tlb.observe(ports, cycle);
@@ -342,6 +339,9 @@ int main(int argc, char **argv) {
       backend.observe(ports, cycle);
       if (failure.empty()) failure = uoc_stop_error();
       if (backend.failed() && failure.empty()) failure = backend.error();
+      if (window == resets.size() && held_resets.observe(ports, cycle))
+        resets.push_back({cycle + 1, cycle + 3 + rng() % 4});
+      if (failure.empty()) failure = held_resets.error();
     }
     if (harness_hook_cycle) harness_hook_cycle(cycle, ports);
     uint64_t late_cycle = 0, late_commit = 0;
@@ -381,6 +381,7 @@ int main(int argc, char **argv) {
     if (first_out) {
       window++;
       progress_cycle = cycle;
+      if (window == resets.size()) held_resets.restart(cycle);
     }
 
     if (!failure.empty()) break;
@@ -388,6 +389,9 @@ int main(int argc, char **argv) {
       if (window < resets.size())
         failure = "reset at cycle " + std::to_string(resets[window].start) + " not reached, the program ended at cycle " +
                   std::to_string(cycle);
+      else if (!held_resets.done())
+        failure = "--reset-on-held " + std::to_string(held_resets.wanted()) + " asked for, but the program ended at cycle " +
+                  std::to_string(cycle) + " after " + std::to_string(held_resets.placed()) + " such resets";
       break;
     }
     progress_cycle = std::max(progress_cycle, backend.last_commit_cycle());

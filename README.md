@@ -217,6 +217,17 @@ run, also when it was seen before the fault was delivered, because the queue
 admits blocks in FTQ order. The option `--expect-held-hits N` fails a run with
 fewer than N held hits.
 
+The outputs `m_axi_arvalid_o`, `m_axi_rready_o`, `tlb_req_valid_o` and
+`uop_valid_o` are checked in every cycle with `rst_i` high and in the first
+cycle after it falls. The power-up reset is checked from its second cycle,
+because no clock edge precedes its first. In the first cycle after every reset
+the harness presents a redirect, a commit in all six slots, a TLB response, a
+read beat and every ready, and the run fails unless all of them are ignored.
+The option `--reset-on-held N` holds `uop_ready_i` low a few hundred cycles
+after each reset until the queue presents six micro-ops, or any micro-op after
+200 cycles, and raises `rst_i` in the next cycle. It places N such resets and
+fails a run that ends before them.
+
 The redirect latency runs from the cycle in which `redirect_valid_i` is high
 to the first cycle that presents a micro-op, and it counts as a micro-op cache
 hit when `u_uoc_align_if.dec_pop` streamed the block of that micro-op. A hit
@@ -253,6 +264,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
 | a 32-bit instruction on the last parcel below 2^40 in M mode, whose second parcel gives an access fault, carries trap value 0xffffff0000000000 instead of 0x10000000000, PC + 2 (`--elf obj/cases/pa_limit_second_parcel.elf --seed 1` and the line after it) | the trap value is the 41-bit fetch address of the second parcel sign-extended, where the interface asks for the 64-bit sum. Listed as failing runs |
+| `uop_valid_o` is high in the first cycle of a reset that finds micro-ops in the queue (`--random 5000 --seed 21 --reset-on-held 3`, the three lines after it, `--elf sw/calltree.elf --seed 12 --reset-at 1500,4000 --axi-errors 3` and `--elf obj/cases/succ_chain.elf --seed 7 --ready 60 --resolve 2:40 --interrupts 10 --reset-at 3000`) | the queue still presents its micro-ops until the first clock edge with `rst_i` high, where the interface asks for `uop_valid_o` low in every cycle with `rst_i` high. The first line shows `uop_valid_o` 0x3f at cycle 460, the first cycle of its first held reset, and the two lines with `--reset-at` fail at cycles 1500 and 3000 since the harness also checks the first cycle of a reset. The other three outputs were low. Listed as failing runs |
 
 Weaknesses found by the unit designers, the verifiers, the reviews and the
 runs, none of which fails a test:
