@@ -2,6 +2,7 @@
 #include <cstring>
 
 #include "harness.h"
+#include "walk_race.h"
 
 namespace {
 
@@ -269,6 +270,11 @@ void L2Tlb::reset() {
   req_pending_ = false;
 }
 
+void L2Tlb::force_ready(Ports &ports, bool high) {
+  ready_ = high && !busy_;
+  ports.tlb_req_ready = ready_;
+}
+
 void L2Tlb::drive(Ports &ports, uint64_t cycle) {
   ready_ = !busy_ && (rng_() % 100) < 70;
   ports.tlb_req_ready = ready_;
@@ -298,16 +304,21 @@ std::string L2Tlb::observe(const Ports &ports, uint64_t cycle) {
     return "";
   }
 
-  // the walk uses the root of satp_i in this cycle, so the request must carry that satp's ASID
+  // the walk uses the root of satp_i in this cycle, whatever context the request was raised in
   unsigned asid = unsigned(ports.satp >> 44) & 0xffff;
-  if (ports.tlb_req_asid != asid) {
-    std::snprintf(text, sizeof text, "L2 TLB request 0x%llx accepted with ASID 0x%x, satp_i holds ASID 0x%x",
-                  (unsigned long long)ports.tlb_req_vpn, ports.tlb_req_asid, asid);
-    return text;
-  }
   if (asid) asid_walks_++;
   result_ = sv39_walk(memory_, ports.satp, ports.tlb_req_vpn);
   fill_watch_walk(ports.tlb_req_vpn, result_);
+  walk_context_walk(cycle, ports.tlb_req_vpn, ports.tlb_req_asid, ports.satp, result_);
+  if ((ports.satp >> 60) != 8 || ports.tlb_req_asid != asid) {
+    stale_walks_++;
+    if (verbose_)
+      std::printf("cycle %llu L2 TLB walk of 0x%llx for ASID 0x%x accepted with satp_i 0x%llx, answered from its root "
+                  "(%s)\n",
+                  (unsigned long long)cycle, (unsigned long long)ports.tlb_req_vpn, ports.tlb_req_asid,
+                  (unsigned long long)ports.satp,
+                  result_.page_fault ? "page fault" : result_.access_fault ? "access fault" : "leaf");
+  }
   busy_ = true;
   done_cycle_ = cycle + 1 + rng_() % 10;
   walks_++;

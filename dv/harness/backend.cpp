@@ -4,6 +4,8 @@
 #include <cstdio>
 #include <iterator>
 
+#include "walk_race.h"
+
 namespace {
 
 std::string hex(uint64_t value) {
@@ -160,6 +162,7 @@ void Backend::send(Ports &ports, uint64_t cycle, unsigned cause, const Delivered
                 hex(target).c_str(), ports.redirect_kind, ports.redirect_taken);
 
   redirect_now_ = true;
+  walk_race_redirect(cycle, cause);
   stats_.redirects++;
   if (cause != RD_DEBUG_HALT) {
     latency_open_ = true;
@@ -550,6 +553,12 @@ void Backend::check_uop(const Ports &ports, unsigned slot, uint64_t cycle) {
     fail(cycle, "fault micro-op " + where + " is not last in its block");
     return;
   }
+  uint64_t last_byte = fetch_fault ? entry.tval : seen.pc + (seen.fused ? 7 : seen.rvc ? 1 : 3);
+  std::string kept = walk_context_delivered(seen.pc, last_byte, satp_, entry.priv);
+  if (!kept.empty()) {
+    fail(cycle, kept);
+    return;
+  }
 
   // block bookkeeping
   uint64_t start = seen.pc - 2 * uint64_t(offset);
@@ -587,6 +596,8 @@ void Backend::check_uop(const Ports &ports, unsigned slot, uint64_t cycle) {
   else
     for (const RegWrite &write : entry.regs)
       if (write.kind == 'c' && is_context_csr(write.number)) action = ACT_CONTEXT;
+  for (const RegWrite &write : entry.regs)
+    if (write.kind == 'c' && write.number == 0x180) walk_race_satp_delivered(cycle, write.value);
 
   Delivered delivered;
   delivered.uop = ports.uop[slot];

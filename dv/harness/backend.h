@@ -32,6 +32,7 @@ class Backend {
   const std::string &error() const { return error_; }
   bool done() const { return committed_log_ == log_.size(); }
   uint64_t last_commit_cycle() const { return last_commit_cycle_; }
+  size_t next_log() const { return next_log_; }
   void drive_csrs(Ports &ports) const;
   // the mispredict sent after the commit of its named micro-op, for --late-mispredict
   bool late_sent(uint64_t &cycle, uint64_t &commit_cycle, unsigned &ftq_idx) const {

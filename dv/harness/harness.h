@@ -117,6 +117,8 @@ struct Options {
   unsigned axi_errors = 0;
   std::vector<uint64_t> reset_at;
   unsigned reset_on_held = 0;
+  std::string satp_race;
+  uint64_t expect_stale_walks = 0;
   unsigned parity_flips = 0;
   bool fill_at_redirect = false;
   double expect_delivery = 0;
@@ -304,6 +306,11 @@ class L2Tlb {
   std::string observe(const Ports &ports, uint64_t cycle);
   uint64_t walks() const { return walks_; }
   uint64_t asid_walks() const { return asid_walks_; }
+  // walks accepted while satp_i held another ASID than the request or no Sv39 mode
+  uint64_t stale_walks() const { return stale_walks_; }
+  // tlb_req_ready_i for this cycle in place of the random one, never high during a walk
+  void force_ready(Ports &ports, bool high);
+  void set_verbose(bool on) { verbose_ = on; }
 
  private:
   Memory &memory_;
@@ -317,6 +324,8 @@ class L2Tlb {
   unsigned req_asid_ = 0;
   uint64_t walks_ = 0;
   uint64_t asid_walks_ = 0;
+  uint64_t stale_walks_ = 0;
+  bool verbose_ = true;
 };
 
 // stall events and micro-op cache measurements from the ports and the observation points

@@ -9,6 +9,7 @@
 #include "backend.h"
 #include "harness.h"
 #include "held_reset.h"
+#include "walk_race.h"
 #include "pred_model.h"
 
 #if __has_include("progen.h")
@@ -42,7 +43,7 @@ void usage() {
                "usage: nfe_harness (--elf FILE | --random N) [--seed S] [--resolve A:B] [--ready P]\n"
                "                   [--max-cycles C] [--interrupts N] [--debug-halts N] [--axi-errors N]\n"
                "                   [--reset-at C1,C2,...] [--reset-on-held N] [--parity-flips N] [--upc-target X]\n"
-               "                   [--quiet]\n"
+               "                   [--satp-race early|redirect] [--expect-stale-walks N] [--quiet]\n"
                "                   [--fill-at-redirect] [--uoc-parity-flips N] [--expect-delivery UOPS]\n"
                "                   [--expect-hit-rate PERCENT] [--expect-hit-latency CYCLES]\n"
                "                   [--expect-block-start-traps N] [--redirect-pairs N] [--late-mispredict CYCLES]\n"
@@ -127,6 +128,10 @@ bool parse_options(int argc, char **argv, Options &options) {
       std::sort(options.reset_at.begin(), options.reset_at.end());
     } else if (name == "--reset-on-held" && numeric)
       options.reset_on_held = unsigned(number);
+    else if (name == "--satp-race" && (value == "early" || value == "redirect"))
+      options.satp_race = value;
+    else if (name == "--expect-stale-walks" && numeric)
+      options.expect_stale_walks = number;
     else
       return false;
   }
@@ -263,6 +268,11 @@ int main(int argc, char **argv) {
   for (uint64_t at : options.reset_at)
     if (at > resets.back().end + 1) resets.push_back({at, at + 2 + rng() % 4});
   HeldResets held_resets(options.reset_on_held, rng);
+  SatpRace race = options.satp_race == "early"      ? SatpRace::early
+                  : options.satp_race == "redirect" ? SatpRace::redirect
+                                                    : SatpRace::off;
+  walk_race_configure(race, log, rng);
+  tlb.set_verbose(!options.quiet);
 
   dut_set_parity_flips(options.parity_flips, &stats.committed, log.size());
   dut_set_uoc_parity_flips(options.uoc_parity_flips);
@@ -293,6 +303,7 @@ int main(int argc, char **argv) {
       backend.reset();
       if (pred_model_reset) pred_model_reset();
       if (harness_hook_reset) harness_hook_reset();
+      walk_race_reset();
     }
 
     if (in_reset || first_out) {
@@ -324,6 +335,7 @@ int main(int argc, char **argv) {
       backend.drive(ports, cycle);
       axi.align_with_redirect(ports, cycle);
       if (window == resets.size()) held_resets.drive(ports, cycle);
+      walk_race_drive(ports, cycle, tlb, backend.next_log());
     }
 
     dut->evaluate(ports);
@@ -339,6 +351,7 @@ int main(int argc, char **argv) {
       backend.observe(ports, cycle);
       if (failure.empty()) failure = uoc_stop_error();
       if (backend.failed() && failure.empty()) failure = backend.error();
+      walk_race_observe(ports, cycle);
       if (window == resets.size() && held_resets.observe(ports, cycle))
         resets.push_back({cycle + 1, cycle + 3 + rng() % 4});
       if (failure.empty()) failure = held_resets.error();
@@ -532,6 +545,12 @@ int main(int argc, char **argv) {
               (unsigned long long)axi.error_lines(), (unsigned long long)tlb.walks(),
               (unsigned long long)tlb.asid_walks(), (unsigned long long)stats.fault_uops,
               (unsigned long long)stats.fetch_fault_uops);
+  std::printf("  stale-context walks %llu (accepted while satp_i held another ASID or no Sv39 mode); satp_i changed "
+              "across a waiting request %llu times\n",
+              (unsigned long long)tlb.stale_walks(), (unsigned long long)walk_race_count());
+  if (options.expect_stale_walks && failure.empty() && tlb.stale_walks() < options.expect_stale_walks)
+    failure = "stale-context walks " + std::to_string(tlb.stale_walks()) + ", expected at least " +
+              std::to_string(options.expect_stale_walks);
   uint64_t privilege_checks = 0, either_privilege = 0;
   fill_watch_counts(privilege_checks, either_privilege);
   std::printf("  arprot bit 0 checked on %llu reads against the lookup that allocated the buffer, %s, either "

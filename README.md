@@ -228,6 +228,22 @@ after each reset until the queue presents six micro-ops, or any micro-op after
 200 cycles, and raises `rst_i` in the next cycle. It places N such resets and
 fails a run that ends before them.
 
+The L2 TLB model answers every walk from the root of `satp_i` in the cycle in
+which it accepts the request, and counts the walk as stale when `satp_i` then
+holds another ASID than the request or no Sv39 mode. After a stale walk of a
+page, a micro-op delivered from that page under the request's ASID fails the
+run, unless a walk of that page under that ASID was accepted with a matching
+`satp_i` in between (its superpage or a global leaf also counts). The option
+`--satp-race early` drives the value of a delivered satp write onto `satp_i`
+in the cycle after it sees a walk request waiting, and holds `tlb_req_ready_i`
+low for two to five cycles more. With `--satp-race redirect`, `satp_i` changes
+with the context-change redirect, and the waiting request is held until that
+cycle or up to two cycles after it. With either option every request waits at
+least one cycle, and a request for a page that the program does not fetch
+before its next satp write waits up to 64 cycles, so that it is still waiting
+when the write is delivered. `--expect-stale-walks N` fails a run with fewer
+than N stale walks.
+
 The redirect latency runs from the cycle in which `redirect_valid_i` is high
 to the first cycle that presents a micro-op, and it counts as a micro-op cache
 hit when `u_uoc_align_if.dec_pop` streamed the block of that micro-op. A hit
@@ -265,6 +281,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
 | a 32-bit instruction on the last parcel below 2^40 in M mode, whose second parcel gives an access fault, carries trap value 0xffffff0000000000 instead of 0x10000000000, PC + 2 (`--elf obj/cases/pa_limit_second_parcel.elf --seed 1` and the line after it) | the trap value is the 41-bit fetch address of the second parcel sign-extended, where the interface asks for the 64-bit sum. Listed as failing runs |
 | `uop_valid_o` is high in the first cycle of a reset that finds micro-ops in the queue (`--random 5000 --seed 21 --reset-on-held 3`, the three lines after it, `--elf sw/calltree.elf --seed 12 --reset-at 1500,4000 --axi-errors 3` and `--elf obj/cases/succ_chain.elf --seed 7 --ready 60 --resolve 2:40 --interrupts 10 --reset-at 3000`) | the queue still presents its micro-ops until the first clock edge with `rst_i` high, where the interface asks for `uop_valid_o` low in every cycle with `rst_i` high. The first line shows `uop_valid_o` 0x3f at cycle 460, the first cycle of its first held reset, and the two lines with `--reset-at` fail at cycles 1500 and 3000 since the harness also checks the first cycle of a reset. The other three outputs were low. Listed as failing runs |
+| a walk accepted after `satp_i` has changed to another ASID is kept under the ASID of the request (`--elf obj/cases/walk_asid_race.elf --seed 1 --satp-race early --expect-stale-walks 10` and the three lines after it) | in the first line the walk of page 0x40201 for ASID 0xf1 is accepted at cycle 548 while `satp_i` holds ASID 0x5f, and at cycle 698 the call of 0x40201000 under ASID 0xf1 delivers the code of 0x5f (addi s1, s1, 64 where Spike runs addi s1, s1, 1). The two lines of `walk_asid_race_faults` fail at page 0x40211, which ASID 0xf1 does not map, where the code of 0x5f is delivered in place of a page fault. Listed as failing runs |
 
 Weaknesses found by the unit designers, the verifiers, the reviews and the
 runs, none of which fails a test:
