@@ -57,3 +57,7 @@ pred-model-tests:
 	    -o $(BUILD)/pred_model/$$test && $(BUILD)/pred_model/$$test > $(BUILD)/pred_model/$$test.log 2>&1 \
 	    && echo "$$test: PASS" || { echo "$$test: FAIL (see $(BUILD)/pred_model/$$test.log)"; status=1; }; \
 	done; exit $$status
+
+# cases that include shared macros or another case
+$(CASE_ELFS): $(wildcard dv/tests/cases/*.inc)
+$(OBJ)/cases/walk_asid_race_faults.elf: dv/tests/cases/walk_asid_race.S
