@@ -319,3 +319,5 @@ runs, none of which fails a test:
 | the proof of mutant row 61 covers the outputs of `nfe_tage` after a lookup since the last reset, at six tagged tables only, and that `nfe_bpu` uses them only while s1 is valid rests on reading | as for row 49 |
 | `nfe_ram_1r1w` keeps its read data between reads only because the fakeregfile macros are taken to hold `rdata_out` while `ren_in` is low, which their Liberty view does not state | the macro models in `syn/models` assume it and no test of the real macros has checked it |
 | the 32- and 64-deep macro builds of `nfe_ram_1r1w` are not run by any bench, and no test checks the elaboration error of an unsupported depth | only the 128-deep macro (single and stacked) is checked by `make tb-prim` |
+| the stale-walk check takes a walk request as proof that the ITLB does not hold the page under the request's ASID | a design that walks a page it already holds, for a prefetch for example, would fail a run after a stale walk of that page although it kept nothing of the walk |
+| a fault kept from a stale walk shows only when the page is fetched under the request's ASID again before a walk replaces the record | in `walk_asid_race` the new space's own path walks the page that faults there, and in `walk_bare_race` every return to ASID 0xf1 is a context-change redirect. Neither case showed a kept fault on the present design, which may keep none or lose it at either event |
