@@ -239,9 +239,9 @@ in the cycle after it sees a walk request waiting, and holds `tlb_req_ready_i`
 low for two to five cycles more. With `--satp-race redirect`, `satp_i` changes
 with the context-change redirect, and the waiting request is held until that
 cycle or up to two cycles after it. With either option every request waits at
-least one cycle, and a request for a page that the program does not fetch
-before its next satp write waits up to 64 cycles, so that it is still waiting
-when the write is delivered. `--expect-stale-walks N` fails a run with fewer
+least one cycle. When one of the next 48 instructions writes satp, a request
+for a page that the program does not fetch before that write waits up to 64
+cycles, so that it is still waiting when the write is delivered. `--expect-stale-walks N` fails a run with fewer
 than N stale walks.
 
 The redirect latency runs from the cycle in which `redirect_valid_i` is high
