@@ -597,7 +597,7 @@ void Backend::check_uop(const Ports &ports, unsigned slot, uint64_t cycle) {
     for (const RegWrite &write : entry.regs)
       if (write.kind == 'c' && is_context_csr(write.number)) action = ACT_CONTEXT;
   for (const RegWrite &write : entry.regs)
-    if (write.kind == 'c' && write.number == 0x180) walk_race_satp_delivered(cycle, write.value);
+    if (write.kind == 'c' && write.number == 0x180) walk_race_satp_delivered(write.value);
 
   Delivered delivered;
   delivered.uop = ports.uop[slot];

@@ -79,12 +79,11 @@ void walk_race_reset() {
 
 uint64_t walk_race_count() { return race.races; }
 
-void walk_race_satp_delivered(uint64_t cycle, uint64_t value) {
+void walk_race_satp_delivered(uint64_t value) {
   if (race.mode == SatpRace::off) return;
   race.armed = true;
   race.raced = false;
   race.value = value;
-  (void)cycle;
 }
 
 void walk_race_redirect(uint64_t cycle, unsigned cause) {

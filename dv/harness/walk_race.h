@@ -10,7 +10,7 @@ void walk_race_configure(SatpRace mode, const std::vector<LogEntry> &log, std::m
 void walk_race_reset();
 void walk_race_drive(Ports &ports, uint64_t cycle, L2Tlb &tlb, size_t next_log);
 void walk_race_observe(const Ports &ports, uint64_t cycle);
-void walk_race_satp_delivered(uint64_t cycle, uint64_t value);
+void walk_race_satp_delivered(uint64_t value);
 void walk_race_redirect(uint64_t cycle, unsigned cause);
 uint64_t walk_race_count();
 
