@@ -117,6 +117,7 @@ struct Options {
   unsigned axi_errors = 0;
   std::vector<uint64_t> reset_at;
   unsigned reset_on_held = 0;
+  bool check_power_up = false;
   std::string satp_race;
   uint64_t expect_stale_walks = 0;
   unsigned parity_flips = 0;

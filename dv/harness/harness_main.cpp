@@ -43,7 +43,8 @@ void usage() {
                "usage: nfe_harness (--elf FILE | --random N) [--seed S] [--resolve A:B] [--ready P]\n"
                "                   [--max-cycles C] [--interrupts N] [--debug-halts N] [--axi-errors N]\n"
                "                   [--reset-at C1,C2,...] [--reset-on-held N] [--parity-flips N] [--upc-target X]\n"
-               "                   [--satp-race early|redirect] [--expect-stale-walks N] [--quiet]\n"
+               "                   [--satp-race early|redirect] [--expect-stale-walks N] [--check-power-up]\n"
+               "                   [--quiet]\n"
                "                   [--fill-at-redirect] [--uoc-parity-flips N] [--expect-delivery UOPS]\n"
                "                   [--expect-hit-rate PERCENT] [--expect-hit-latency CYCLES]\n"
                "                   [--expect-block-start-traps N] [--redirect-pairs N] [--late-mispredict CYCLES]\n"
@@ -61,6 +62,10 @@ bool parse_options(int argc, char **argv, Options &options) {
     }
     if (name == "--fill-at-redirect") {
       options.fill_at_redirect = true;
+      continue;
+    }
+    if (name == "--check-power-up") {
+      options.check_power_up = true;
       continue;
     }
     if (i + 1 >= argc) return false;
@@ -340,8 +345,8 @@ int main(int argc, char **argv) {
 
     dut->evaluate(ports);
 
-    // no edge precedes cycle 0, so the power-up reset is checked from its second cycle
-    if ((in_reset && cycle > 0) || first_out) {
+    // no edge precedes cycle 0, so the power-up reset is checked from its second cycle unless asked
+    if ((in_reset && (cycle > 0 || options.check_power_up)) || first_out) {
       failure = reset_port_check(ports, cycle, in_reset);
     } else if (!in_reset) {
       std::string problem = axi.observe(ports, cycle);
