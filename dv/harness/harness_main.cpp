@@ -56,16 +56,16 @@ bool parse_options(int argc, char **argv, Options &options) {
   for (int i = 1; i < argc; i++) {
     std::string name = argv[i];
     if (name.rfind("+", 0) == 0) continue;
+    if (name == "--check-power-up") {
+      options.check_power_up = true;
+      continue;
+    }
     if (name == "--quiet") {
       options.quiet = true;
       continue;
     }
     if (name == "--fill-at-redirect") {
       options.fill_at_redirect = true;
-      continue;
-    }
-    if (name == "--check-power-up") {
-      options.check_power_up = true;
       continue;
     }
     if (i + 1 >= argc) return false;
