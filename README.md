@@ -221,16 +221,16 @@ The outputs `m_axi_arvalid_o`, `m_axi_rready_o`, `tlb_req_valid_o` and
 `uop_valid_o` are checked in every cycle with `rst_i` high and in the first
 cycle after it falls. The power-up reset is checked from its second cycle,
 because no clock edge precedes its first, and from its first with
-`--check-power-up`. In the first cycle after every reset
-the harness presents a redirect, a commit in all six slots, a TLB response and
-a read beat, and raises every ready, all of which the interface has ignored. A
-redirect that was taken shows as a wrong first micro-op and the read beat
-cannot transfer while `m_axi_rready_o` is low, but a commit or a TLB response
-that was taken is caught only by its later effects.
-The option `--reset-on-held N` holds `uop_ready_i` low a few hundred cycles
-after each reset until the queue presents six micro-ops, or any micro-op after
-200 cycles, and raises `rst_i` in the next cycle. It places N such resets and
-fails a run that ends before them.
+`--check-power-up`. In the first cycle after every reset the harness presents
+a redirect, a commit in all six slots, a TLB response and a read beat, and
+raises every ready, all of which the interface has ignored. A redirect that
+was taken shows as a wrong first micro-op and the read beat cannot transfer
+while `m_axi_rready_o` is low, but a commit or a TLB response that was taken
+is caught only by its later effects. The option `--reset-on-held N` holds
+`uop_ready_i` low a few hundred cycles after each reset until the queue
+presents six micro-ops, or any micro-op after 200 cycles, and raises `rst_i`
+in the next cycle. It places N such resets and fails a run that ends before
+them.
 
 The L2 TLB model answers every walk from the root of `satp_i` in the cycle in
 which it accepts the request, and counts the walk as stale when `satp_i` then
@@ -240,13 +240,13 @@ run, unless a walk of that page under that ASID was accepted with a matching
 `satp_i` in between (its superpage or a global leaf also counts). The option
 `--satp-race early` drives the value of a delivered satp write onto `satp_i`
 in the cycle after it sees a walk request waiting, and keeps `tlb_req_ready_i`
-low until two to five cycles after that cycle. With `--satp-race redirect`, `satp_i` changes
-with the context-change redirect, and the waiting request is held until that
-cycle or up to two cycles after it. With either option every request waits at
-least one cycle. When one of the next 48 instructions writes satp, a request
-for a page that the program does not fetch before that write waits up to 64
-cycles, so that it is still waiting when the write is delivered.
-`--expect-stale-walks N` fails a run with fewer than N stale walks.
+low until two to five cycles after that cycle. With `--satp-race redirect`,
+`satp_i` changes with the context-change redirect, and the waiting request is
+held until that cycle or up to two cycles after it. With either option every
+request waits at least one cycle. When one of the next 48 instructions writes
+satp, a request for a page that the program does not fetch before that write
+waits up to 64 cycles, so that it is still waiting when the write is
+delivered. `--expect-stale-walks N` fails a run with fewer than N stale walks.
 
 The redirect latency runs from the cycle in which `redirect_valid_i` is high
 to the first cycle that presents a micro-op, and it counts as a micro-op cache
