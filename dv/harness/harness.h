@@ -116,6 +116,10 @@ struct Options {
   unsigned debug_halts = 0;
   unsigned axi_errors = 0;
   std::vector<uint64_t> reset_at;
+  unsigned reset_on_held = 0;
+  bool check_power_up = false;
+  std::string satp_race;
+  uint64_t expect_stale_walks = 0;
   unsigned parity_flips = 0;
   bool fill_at_redirect = false;
   double expect_delivery = 0;
@@ -147,6 +151,10 @@ class Memory {
   uint32_t read32(uint64_t address) const;
   void write(uint64_t address, uint64_t data, unsigned bytes);
   bool in_dram(uint64_t address) const { return address >= kDramBase && address < kDramBase + kDramBytes; }
+  // DRAM or a page that a segment of the program occupies outside it
+  bool in_memory(uint64_t address) const;
+  // Spike's -m option for those pages, empty when the program lies in DRAM only
+  std::string spike_memory_option() const;
   uint64_t entry() const { return entry_; }
 
   static constexpr uint64_t kDramBase = 0x80000000ull;
@@ -154,6 +162,7 @@ class Memory {
 
  private:
   std::unordered_map<uint64_t, std::vector<uint8_t>> pages_, initial_;
+  std::set<uint64_t> outside_pages_;
   uint64_t entry_ = 0;
 };
 
@@ -182,7 +191,8 @@ struct LogEntry {
   std::vector<MemWrite> stores;
 };
 
-bool run_spike(const std::string &elf, const std::string &log_path, std::string &err);
+bool run_spike(const std::string &elf, const std::string &log_path, const std::string &host_options,
+               std::string &err);
 bool parse_spike_log(const std::string &log_path, uint64_t entry, std::vector<LogEntry> &boot,
                      std::vector<LogEntry> &program, std::string &err);
 
@@ -299,6 +309,11 @@ class L2Tlb {
   std::string observe(const Ports &ports, uint64_t cycle);
   uint64_t walks() const { return walks_; }
   uint64_t asid_walks() const { return asid_walks_; }
+  // walks accepted while satp_i held another ASID than the request or no Sv39 mode
+  uint64_t stale_walks() const { return stale_walks_; }
+  // tlb_req_ready_i for this cycle in place of the random one, never high during a walk
+  void force_ready(Ports &ports, bool high);
+  void set_verbose(bool on) { verbose_ = on; }
 
  private:
   Memory &memory_;
@@ -312,6 +327,8 @@ class L2Tlb {
   unsigned req_asid_ = 0;
   uint64_t walks_ = 0;
   uint64_t asid_walks_ = 0;
+  uint64_t stale_walks_ = 0;
+  bool verbose_ = true;
 };
 
 // stall events and micro-op cache measurements from the ports and the observation points

@@ -8,6 +8,8 @@
 
 #include "backend.h"
 #include "harness.h"
+#include "held_reset.h"
+#include "walk_race.h"
 #include "pred_model.h"
 
 #if __has_include("progen.h")
@@ -40,7 +42,9 @@ void usage() {
   std::fprintf(stderr,
                "usage: nfe_harness (--elf FILE | --random N) [--seed S] [--resolve A:B] [--ready P]\n"
                "                   [--max-cycles C] [--interrupts N] [--debug-halts N] [--axi-errors N]\n"
-               "                   [--reset-at C1,C2,...] [--parity-flips N] [--upc-target X] [--quiet]\n"
+               "                   [--reset-at C1,C2,...] [--reset-on-held N] [--parity-flips N] [--upc-target X]\n"
+               "                   [--satp-race early|redirect] [--expect-stale-walks N] [--check-power-up]\n"
+               "                   [--quiet]\n"
                "                   [--fill-at-redirect] [--uoc-parity-flips N] [--expect-delivery UOPS]\n"
                "                   [--expect-hit-rate PERCENT] [--expect-hit-latency CYCLES] [--expect-no-uoc-miss]\n"
                "                   [--expect-decode-latency CYCLES]\n"
@@ -53,6 +57,10 @@ bool parse_options(int argc, char **argv, Options &options) {
   for (int i = 1; i < argc; i++) {
     std::string name = argv[i];
     if (name.rfind("+", 0) == 0) continue;
+    if (name == "--check-power-up") {
+      options.check_power_up = true;
+      continue;
+    }
     if (name == "--quiet") {
       options.quiet = true;
       continue;
@@ -130,7 +138,13 @@ bool parse_options(int argc, char **argv, Options &options) {
         position = comma + 1;
       }
       std::sort(options.reset_at.begin(), options.reset_at.end());
-    } else
+    } else if (name == "--reset-on-held" && numeric)
+      options.reset_on_held = unsigned(number);
+    else if (name == "--satp-race" && (value == "early" || value == "redirect"))
+      options.satp_race = value;
+    else if (name == "--expect-stale-walks" && numeric)
+      options.expect_stale_walks = number;
+    else
       return false;
   }
   return !options.elf.empty() != (options.random_count != 0);
@@ -248,7 +262,7 @@ int main(int argc, char **argv) {
   // golden log
   std::string log_path = options.work_dir + "/spike.log";
   std::vector<LogEntry> boot, log;
-  if (!run_spike(options.elf, log_path, err)) return finish(false, err);
+  if (!run_spike(options.elf, log_path, memory.spike_memory_option(), err)) return finish(false, err);
   if (!parse_spike_log(log_path, memory.entry(), boot, log, err)) return finish(false, err);
   if (log.empty()) return finish(false, "empty commit log");
   if (!options.max_cycles) options.max_cycles = 200000 + 200 * log.size();
@@ -267,6 +281,12 @@ int main(int argc, char **argv) {
   resets.push_back({0, kInitialReset});
   for (uint64_t at : options.reset_at)
     if (at > resets.back().end + 1) resets.push_back({at, at + 2 + rng() % 4});
+  HeldResets held_resets(options.reset_on_held, rng);
+  SatpRace race = options.satp_race == "early"      ? SatpRace::early
+                  : options.satp_race == "redirect" ? SatpRace::redirect
+                                                    : SatpRace::off;
+  walk_race_configure(race, log, rng);
+  tlb.set_verbose(!options.quiet);
 
   dut_set_parity_flips(options.parity_flips, &stats.committed, log.size());
   dut_set_uoc_parity_flips(options.uoc_parity_flips);
@@ -297,6 +317,7 @@ int main(int argc, char **argv) {
       backend.reset();
       if (pred_model_reset) pred_model_reset();
       if (harness_hook_reset) harness_hook_reset();
+      walk_race_reset();
     }
 
     if (in_reset || first_out) {
@@ -327,22 +348,15 @@ int main(int argc, char **argv) {
       tlb.drive(ports, cycle);
       backend.drive(ports, cycle);
       axi.align_with_redirect(ports, cycle);
+      if (window == resets.size()) held_resets.drive(ports, cycle);
+      walk_race_drive(ports, cycle, tlb, backend.next_log());
     }
 
     dut->evaluate(ports);
 
-    // the first reset cycle is before any edge, so outputs are checked from the second
-    if ((in_reset && cycle > resets[window].start) || first_out) {
-      bool any_uop = false;
-      for (unsigned i = 0; i < kSlots; i++) any_uop |= ports.uop_valid[i];
-      if (ports.arvalid || ports.rready || ports.tlb_req_valid || any_uop) {
-        char text[200];
-        std::snprintf(text, sizeof text,
-                      "cycle %llu: %s reset: arvalid %d rready %d tlb_req_valid %d uop_valid %d, all must be low",
-                      (unsigned long long)cycle, in_reset ? "in" : "first cycle after", ports.arvalid,
-                      ports.rready, ports.tlb_req_valid, any_uop);
-        failure = text;
-      }
+    // no edge precedes cycle 0, so the power-up reset is checked from its second cycle unless asked
+    if ((in_reset && (cycle > 0 || options.check_power_up)) || first_out) {
+      failure = reset_port_check(ports, cycle, in_reset);
     } else if (!in_reset) {
       std::string problem = axi.observe(ports, cycle);
       if (problem.empty()) problem = tlb.observe(ports, cycle);
@@ -351,6 +365,10 @@ int main(int argc, char **argv) {
       backend.observe(ports, cycle);
       if (failure.empty()) failure = uoc_stop_error();
       if (backend.failed() && failure.empty()) failure = backend.error();
+      walk_race_observe(ports, cycle);
+      if (window == resets.size() && held_resets.observe(ports, cycle))
+        resets.push_back({cycle + 1, cycle + 3 + rng() % 4});
+      if (failure.empty()) failure = held_resets.error();
     }
     if (harness_hook_cycle) harness_hook_cycle(cycle, ports);
     uint64_t late_cycle = 0, late_commit = 0;
@@ -390,6 +408,7 @@ int main(int argc, char **argv) {
     if (first_out) {
       window++;
       progress_cycle = cycle;
+      if (window == resets.size()) held_resets.restart(cycle);
     }
 
     if (!failure.empty()) break;
@@ -397,6 +416,9 @@ int main(int argc, char **argv) {
       if (window < resets.size())
         failure = "reset at cycle " + std::to_string(resets[window].start) + " not reached, the program ended at cycle " +
                   std::to_string(cycle);
+      else if (!held_resets.done())
+        failure = "--reset-on-held " + std::to_string(held_resets.wanted()) + " asked for, but the program ended at cycle " +
+                  std::to_string(cycle) + " after " + std::to_string(held_resets.placed()) + " such resets";
       break;
     }
     progress_cycle = std::max(progress_cycle, backend.last_commit_cycle());
@@ -562,6 +584,12 @@ int main(int argc, char **argv) {
               (unsigned long long)axi.error_lines(), (unsigned long long)tlb.walks(),
               (unsigned long long)tlb.asid_walks(), (unsigned long long)stats.fault_uops,
               (unsigned long long)stats.fetch_fault_uops);
+  std::printf("  stale-context walks %llu (accepted while satp_i held another ASID or no Sv39 mode); satp_i changed "
+              "across a waiting request %llu times\n",
+              (unsigned long long)tlb.stale_walks(), (unsigned long long)walk_race_count());
+  if (options.expect_stale_walks && failure.empty() && tlb.stale_walks() < options.expect_stale_walks)
+    failure = "stale-context walks " + std::to_string(tlb.stale_walks()) + ", expected at least " +
+              std::to_string(options.expect_stale_walks);
   uint64_t privilege_checks = 0, either_privilege = 0;
   fill_watch_counts(privilege_checks, either_privilege);
   std::printf("  arprot bit 0 checked on %llu reads against the lookup that allocated the buffer, %s, either "

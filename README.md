@@ -117,6 +117,9 @@ design beside it.
 
 `obj/nfe_harness --elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70`
 runs a program through the front end after running it in Spike.
+The pages that a program's segments occupy outside DRAM (0x80000000 to
+0xffffffff) are added to Spike's memory map and to the harness memory, and
+every other address outside DRAM still reads with DECERR.
 
 Spike is not packaged by Debian. The PyPI package `spike`, which ships the
 Spike binary, is the nearest served package and is installed into a virtual
@@ -224,6 +227,37 @@ run, also when it was seen before the fault was delivered, because the queue
 admits blocks in FTQ order. The option `--expect-held-hits N` fails a run with
 fewer than N held hits.
 
+The outputs `m_axi_arvalid_o`, `m_axi_rready_o`, `tlb_req_valid_o` and
+`uop_valid_o` are checked in every cycle with `rst_i` high and in the first
+cycle after it falls. The power-up reset is checked from its second cycle,
+because no clock edge precedes its first, and from its first with
+`--check-power-up`. In the first cycle after every reset the harness presents
+a redirect, a commit in all six slots, a TLB response and a read beat, and
+raises every ready, all of which the interface has ignored. A redirect that
+was taken shows as a wrong first micro-op and the read beat cannot transfer
+while `m_axi_rready_o` is low, but a commit or a TLB response that was taken
+is caught only by its later effects. The option `--reset-on-held N` holds
+`uop_ready_i` low a few hundred cycles after each reset until the queue
+presents six micro-ops, or any micro-op after 200 cycles, and raises `rst_i`
+in the next cycle. It places N such resets and fails a run that ends before
+them.
+
+The L2 TLB model answers every walk from the root of `satp_i` in the cycle in
+which it accepts the request, and counts the walk as stale when `satp_i` then
+holds another ASID than the request or no Sv39 mode. After a stale walk of a
+page, a micro-op delivered from that page under the request's ASID fails the
+run, unless a walk of that page under that ASID was accepted with a matching
+`satp_i` in between (its superpage or a global leaf also counts). The option
+`--satp-race early` drives the value of a delivered satp write onto `satp_i`
+in the cycle after it sees a walk request waiting, and keeps `tlb_req_ready_i`
+low until two to five cycles after that cycle. With `--satp-race redirect`,
+`satp_i` changes with the context-change redirect, and the waiting request is
+held until that cycle or up to two cycles after it. With either option every
+request waits at least one cycle. When one of the next 48 instructions writes
+satp, a request for a page that the program does not fetch before that write
+waits up to 64 cycles, so that it is still waiting when the write is
+delivered. `--expect-stale-walks N` fails a run with fewer than N stale walks.
+
 The redirect latency runs from the cycle in which `redirect_valid_i` is high
 to the first cycle that presents a micro-op, and it counts as a micro-op cache
 hit when `u_uoc_align_if.dec_pop` streamed the block of that micro-op. A hit
@@ -290,6 +324,9 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | the observation point `u_icache_fill_if` of the interface specification, which shows each fill buffer allocation with the FTQ entry of the allocating lookup, is not in the design | the harness cannot see which lookup allocated a read, so its check of `arprot` bit 0 falls back on the blocks of the read's line (see the weaknesses). `dv/harness/nfe_fill_monitor.sv` is built in, and the check takes the allocations from it, once `nfe_top` declares the instance |
 | mutant rows 143, 145, 148 and 150 of the ITLB and the I-cache tag stage survive | row 148 removes the page-end term of the line-crossing check, which no block needs because none crosses a page. Rows 143 and 145 let a walk fault record clear early or a lookup beside an install start a walk, which only adds walks. Row 150 drops the wrong set on a data parity error in the second line of a crossing block, which no run produces; see the notes of the rows |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
+| a 32-bit instruction on the last parcel below 2^40 in M mode, whose second parcel gives an access fault, carries trap value 0xffffff0000000000 instead of 0x10000000000, PC + 2 (`--elf obj/cases/pa_limit_second_parcel.elf --seed 1` and the line after it) | the trap value is the 41-bit fetch address of the second parcel sign-extended, where the interface asks for the 64-bit sum. Listed as failing runs |
+| `uop_valid_o` is high in the first cycle of a reset that finds micro-ops in the queue (`--random 5000 --seed 21 --reset-on-held 3`, the three lines after it, `--elf sw/calltree.elf --seed 12 --reset-at 1500,4000 --axi-errors 3`, `--elf obj/cases/succ_chain.elf --seed 7 --ready 60 --resolve 2:40 --interrupts 10 --reset-at 3000`, the sweep line `--random 5000 --seed 8 --reset-at 1500,4000` at `UOC_SETS` 16, and the two lines with `--check-power-up`) | the queue still presents its micro-ops until the first clock edge with `rst_i` high, where the interface asks for `uop_valid_o` low in every cycle with `rst_i` high. The first line shows `uop_valid_o` 0x3f at cycle 460, the first cycle of its first held reset, and the three lines with `--reset-at` fail at cycles 1500, 3000 and 4000 since the harness also checks the first cycle of a reset. The sweep line passes at 64 sets, where `uop_valid_o` is low in the first cycle of both resets. With `--check-power-up` the two lines fail at cycle 0, where `uop_valid_o` shows the random initial state of the queue (0x3f for both seeds). The other three outputs were low. Listed as failing runs |
+| a walk accepted after `satp_i` has changed to another ASID is kept under the ASID of the request (`--elf obj/cases/walk_asid_race.elf --seed 1 --satp-race early --expect-stale-walks 24` and the three lines after it) | in the first line the walk of page 0x40201 for ASID 0xf1 is accepted at cycle 548 while `satp_i` holds ASID 0x5f, and at cycle 698 the call of 0x40201000 under ASID 0xf1 delivers the code of 0x5f (addi s1, s1, 64 where Spike runs addi s1, s1, 1). The two lines of `walk_asid_race_faults` fail at page 0x40211, which ASID 0xf1 does not map, where the code of 0x5f is delivered in place of a page fault. Listed as failing runs |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
 | a redirect to a 32-bit instruction on the last parcel of a page reaches the queue head in 9 cycles through the I-cache and decoder (target 8), in M mode with both lines in the I-cache, on a program outside the suite whose indirect calls mispredict to two functions starting at a page end minus 2 (192 of 192 warm redirects, 10 before this release) | the target's block holds one parcel, so s0 writes it and the block of the next page in consecutive cycles, and the second block reaches `nfe_align` one cycle after the first. The straddler needs that block's first parcel, so `nfe_align` loads it five cycles after the one with `redirect_valid_i` high instead of four, and it reaches the head one cycle after an ordinary decoded target. `nfe_align` no longer waits for the second block's decision, which for a hit waits for the straddle report. Meeting 8 would need the first parcel of the next page in the cycle of the first block, which the one-block-per-cycle I-cache does not give |
 
@@ -329,3 +366,5 @@ runs, none of which fails a test:
 | the proof of mutant row 61 covers the outputs of `nfe_tage` after a lookup since the last reset, at six tagged tables only, and that `nfe_bpu` uses them only while s1 is valid rests on reading | as for row 49 |
 | `nfe_ram_1r1w` keeps its read data between reads only because the fakeregfile macros are taken to hold `rdata_out` while `ren_in` is low, which their Liberty view does not state | the macro models in `syn/models` assume it and no test of the real macros has checked it |
 | the 32- and 64-deep macro builds of `nfe_ram_1r1w` are not run by any bench, and no test checks the elaboration error of an unsupported depth | only the 128-deep macro (single and stacked) is checked by `make tb-prim` |
+| the stale-walk check takes a walk request as proof that the ITLB does not hold the page under the request's ASID | a design that walks a page it already holds, for a prefetch for example, would fail a run after a stale walk of that page although it kept nothing of the walk |
+| a fault kept from a stale walk shows only when the page is fetched under the request's ASID again before a walk replaces the record | in `walk_asid_race` the new space's own path walks the page that faults there, and in `walk_bare_race` every return to ASID 0xf1 is a context-change redirect. Neither case showed a kept fault on the present design, which may keep none or lose it at either event |
