@@ -324,9 +324,6 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | the observation point `u_icache_fill_if` of the interface specification, which shows each fill buffer allocation with the FTQ entry of the allocating lookup, is not in the design | the harness cannot see which lookup allocated a read, so its check of `arprot` bit 0 falls back on the blocks of the read's line (see the weaknesses). `dv/harness/nfe_fill_monitor.sv` is built in, and the check takes the allocations from it, once `nfe_top` declares the instance |
 | mutant rows 143, 145, 148 and 150 of the ITLB and the I-cache tag stage survive | row 148 removes the page-end term of the line-crossing check, which no block needs because none crosses a page. Rows 143 and 145 let a walk fault record clear early or a lookup beside an install start a walk, which only adds walks. Row 150 drops the wrong set on a data parity error in the second line of a crossing block, which no run produces; see the notes of the rows |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
-| a 32-bit instruction on the last parcel below 2^40 in M mode, whose second parcel gives an access fault, carries trap value 0xffffff0000000000 instead of 0x10000000000, PC + 2 (`--elf obj/cases/pa_limit_second_parcel.elf --seed 1` and the line after it) | the trap value is the 41-bit fetch address of the second parcel sign-extended, where the interface asks for the 64-bit sum. Listed as failing runs |
-| `uop_valid_o` is high in the first cycle of a reset that finds micro-ops in the queue (`--random 5000 --seed 21 --reset-on-held 3`, the three lines after it, `--elf sw/calltree.elf --seed 12 --reset-at 1500,4000 --axi-errors 3`, `--elf obj/cases/succ_chain.elf --seed 7 --ready 60 --resolve 2:40 --interrupts 10 --reset-at 3000`, the sweep line `--random 5000 --seed 8 --reset-at 1500,4000` at `UOC_SETS` 16, and the two lines with `--check-power-up`) | the queue still presents its micro-ops until the first clock edge with `rst_i` high, where the interface asks for `uop_valid_o` low in every cycle with `rst_i` high. The first line shows `uop_valid_o` 0x3f at cycle 460, the first cycle of its first held reset, and the three lines with `--reset-at` fail at cycles 1500, 3000 and 4000 since the harness also checks the first cycle of a reset. The sweep line passes at 64 sets, where `uop_valid_o` is low in the first cycle of both resets. With `--check-power-up` the two lines fail at cycle 0, where `uop_valid_o` shows the random initial state of the queue (0x3f for both seeds). The other three outputs were low. Listed as failing runs |
-| a walk accepted after `satp_i` has changed to another ASID is kept under the ASID of the request (`--elf obj/cases/walk_asid_race.elf --seed 1 --satp-race early --expect-stale-walks 24` and the three lines after it) | in the first line the walk of page 0x40201 for ASID 0xf1 is accepted at cycle 548 while `satp_i` holds ASID 0x5f, and at cycle 698 the call of 0x40201000 under ASID 0xf1 delivers the code of 0x5f (addi s1, s1, 64 where Spike runs addi s1, s1, 1). The two lines of `walk_asid_race_faults` fail at page 0x40211, which ASID 0xf1 does not map, where the code of 0x5f is delivered in place of a page fault. Listed as failing runs |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
 | a redirect to a 32-bit instruction on the last parcel of a page reaches the queue head in 9 cycles through the I-cache and decoder (target 8), in M mode with both lines in the I-cache, on a program outside the suite whose indirect calls mispredict to two functions starting at a page end minus 2 (192 of 192 warm redirects, 10 before this release) | the target's block holds one parcel, so s0 writes it and the block of the next page in consecutive cycles, and the second block reaches `nfe_align` one cycle after the first. The straddler needs that block's first parcel, so `nfe_align` loads it five cycles after the one with `redirect_valid_i` high instead of four, and it reaches the head one cycle after an ordinary decoded target. `nfe_align` no longer waits for the second block's decision, which for a hit waits for the straddle report. Meeting 8 would need the first parcel of the next page in the cycle of the first block, which the one-block-per-cycle I-cache does not give |
 
