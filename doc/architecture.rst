@@ -616,6 +616,12 @@ fault micro-op is never stored. Each micro-op has its own parity bit. The
 macros are 64 rows deep, the shallowest shape that the wrapper maps, so at
 ``UOC_SETS`` 64 half of each macro is unused.
 
+Each macro has a capture register of its six micro-ops without their parity
+bits (1,176 flops), and beside it the parity result of each micro-op and the
+row it was read from. The twelve registers take 14,112 flops, and their parity
+results and rows and the capture bits of the blocks before their decision take
+204 more.
+
 Pipeline
 ~~~~~~~~
 
@@ -625,14 +631,16 @@ cycle        work
 lookup       I-cache launch (``lookup.read``): tag compare of both windows from the
              block start, translation mode and ASID, and metadata row read. Ways that
              a report or a line write touch in the same cycle are ignored. Each
-             window whose matching macros hold no other row is read
+             window is read unless one of its matching macros has an output of
+             another row that a block needs and that cannot be captured in the cycle
 coverage     I-cache tag stage (``lookup.valid``): tag and row parity, chain masks,
              coverage test and micro-op positions for the two possible first
              instructions (the block start, and one parcel later after a straddling
              instruction), and the parity of every stored micro-op of the lines
-             used, from the macro outputs. The decision is registered at the end of
-             the cycle
-stream       the micro-ops of a hit are selected from the held macro outputs, one
+             used, from the macro outputs or the parity kept with the capture
+             registers. The decision is registered at the end of the cycle, and the
+             macro outputs of a hit are loaded into their capture registers
+stream       the micro-ops of a hit are selected from the capture registers, one
              multiplexer per position, and up to eight are written to the queue
 ============ ========================================================================
 
@@ -656,7 +664,8 @@ at most one per cycle, into a decision queue of four blocks, whose head
 ``nfe_align`` reads from registers. A block is decided in its coverage cycle
 when no older block is undecided. Otherwise it waits with its coverage result
 in a queue of four pending blocks. A block that can hit is decided only when
-every window it uses has been read and the stream stage has room for it. After
+every window it uses has been read, every line it uses is in its capture
+register or is captured in that cycle, and the stream stage has room for it. After
 a redirect or a taken block the first instruction is at the block start. After
 a streamed block it follows that block's last micro-op, which the chain's
 continuation mask gives, and ``dec_skip`` passes it to ``nfe_align``. After a
@@ -667,18 +676,28 @@ one parcel in. Only a block that hits one parcel in waits for that report, and
 a fault or whose lines a report names between its lookup and its decision
 misses.
 
-The stream stage keeps no copy of a block. A data macro holds its output until
-its next read, so a macro whose output a block still needs is not read for
-another row. Such a block is in the coverage stage, pending with its data read,
-or decided and not yet streamed. A block whose window lies in a macro held with
-the same row shares that output without a read, so the output never changes
-after the parity check of a block that uses it. A window that cannot be read in
-the launch cycle is read later by the oldest pending block that can hit, one
-read per cycle. Holders older than that block make it wait, and younger ones
-lose their read and read again later, so no younger block keeps an older one
-waiting. The hit loaded in the cycle before frees its macros for a read in the
-cycle in which the queue takes it whole. The build buffer reads and writes only
-macros that no block holds.
+A block holds the output of each macro that it read until the output is
+loaded into the macro's capture register, and then holds that register until
+the stream stage has written the block to the queue. A macro output is
+captured in the cycle after its read unless a block still holds the register
+with another row, and the macro can be read for another row in the cycle in
+which its output is captured. A macro whose output a block still needs and
+cannot capture is not read for another row. Such a block is in the coverage
+stage or pending. A block whose window lies in a macro whose register or output
+is held with the same row shares it without a read, so neither changes after
+the parity check of a block that uses it.
+
+Every holder of a capture register is older than every holder of its macro's
+output, so an output is captured as soon as no block holds the register. A
+window that cannot be read in the launch cycle is read later by the oldest
+pending block that can hit, one read per cycle. Older holders of another row
+on the macro output make it wait. Younger holders of another row on the output
+or on the register lose their read and read again later, so no younger block
+keeps an older one from its read or its capture. A hit frees its registers for
+a capture in the cycle in which the queue takes its last group. The build
+buffer reads and writes only macros whose output no block needs, and never
+replaces a line that a block between lookup and stream will read, so a
+captured line is never stale.
 
 The stream stage keeps up to four decided hits in order, each with its
 micro-op positions, and writes the oldest to the queue, taking a second cycle
@@ -686,12 +705,12 @@ for a block of more than eight micro-ops. A hit may reach the queue before
 ``nfe_align`` takes the block, since the queue admits blocks in FTQ order. Hits
 are numbered as they are decided, and a predecode correction keeps the hits
 that ``nfe_align`` has taken. Consecutive hits leave at one block per cycle
-while each reads other macros or the same rows as the hits before it, which
-holds for blocks that fill whole windows or share them, because consecutive
-windows sit in different banks. A hit waits behind older decoded blocks
-without stopping the decisions of the misses before it, but it holds its
-macros meanwhile, so a later hit that needs another row of one of them waits
-for it.
+whatever their windows and ways, because the lines of a hit are captured in
+the cycle in which the queue takes the hit before it. A hit waits behind older
+decoded blocks without stopping the decisions of the misses before it, but it
+holds its capture registers meanwhile. A later hit that needs another row of
+one of those macros keeps its line on the macro output until the register is
+free, and a hit after that one that needs a third row of the macro waits.
 
 Build
 ~~~~~
@@ -765,12 +784,14 @@ Errors and fences
 
 A tag parity error invalidates every line of that window in the set and the
 block misses. The data parity of every stored micro-op of the lines that a
-block uses is checked from the macro outputs in the cycle of its decision,
+block uses is checked in the cycle of its decision, from the macro output or,
+for a line already captured, from the parity result registered with it,
 beside the coverage test and apart from the micro-op positions. An error makes
 the decision a miss, so the block is decoded, and invalidates the block's
 windows. Both invalidations take effect in the cycle after the decision.
-Because data parity is checked before the decision and no macro output changes
-while a block holds it, no error is found after a hit.
+Because data parity is checked before the decision and neither a capture
+register nor a macro output changes while a block holds it, no error is found
+after a hit.
 FENCE.I clears every valid bit. SFENCE.VMA clears translated lines whose page
 at their own level matches the address and whose ASID matches, keeping global
 lines for a fence with an ASID, and clears every line when both operands are

@@ -994,8 +994,11 @@ I-cache line report after a hit decision        the hit is delivered, from data 
 UOC line write and a lookup of the same set     the lookup ignores the written way, and the metadata rows it
                                                 reads hold the contents from before the write
 UOC line write and a data read of its macro     the read is done, the write waits
-UOC data read and a macro whose output a block  the read waits, and the block reads that window later; a block
-in flight holds with another row                that needs the held row shares the output
+UOC data read and a macro whose output a block  the output is loaded into the macro's capture register and the
+in flight still needs with another row          read is done in the same cycle. While a block holds that
+                                                register with another row, the read waits and the block reads
+                                                that window later. A block that needs a held row shares the
+                                                register or the output
 UOC read of a chain's last line for an append   the lookup read is done, and the append takes a new way
 and a data read of its macro
 I-cache report, FENCE.I or SFENCE.VMA and the   the rewrite is dropped, and a line that the report or fence

@@ -37,12 +37,17 @@ module nfe_uoc_chk
     input logic stream_block_end_i,
     input logic [STREAM_DEPTH-1:0] out_valid_i,
     input ftq_idx_t [STREAM_DEPTH-1:0] out_idx_i,
+    input logic [STREAM_DEPTH-1:0][1:0][SET_W-1:0] out_set_i,
+    input logic [STREAM_DEPTH-1:0][1:0][WAYS-1:0] out_ways_i,
 
     input logic decide_i,
     input logic decide_hit_i,
     input ftq_idx_t decide_idx_i,
     input logic load_i,
     input ftq_idx_t load_idx_i,
+    input logic [1:0][SET_W-1:0] load_set_i,
+    input logic [1:0][WAYS-1:0] load_ways_i,
+    input logic [1:0][WAYS-1:0][DATA_ROW_W-1:0] cap_row_i,
 
     input logic ev_miss_i,
 
@@ -320,6 +325,31 @@ module nfe_uoc_chk
     end
   end
 
+  // every hit in the stream stage finds the rows of its lines in their capture registers, so no
+  // capture replaced a register that a waiting hit holds
+  function automatic logic rows_captured(logic [1:0][SET_W-1:0] set, logic [1:0][WAYS-1:0] ways);
+    for (int w = 0; w < 2; w++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (ways[w][way] && (cap_row_i[set[w][0]][way] != DATA_ROW_W'(set[w][SET_W-1:1]))) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  logic stream_rows_ok;
+
+  always_comb begin
+    stream_rows_ok = !load_i || rows_captured(load_set_i, load_ways_i);
+    for (int e = 0; e < STREAM_DEPTH; e++) begin
+      if (out_valid_i[e] && !rows_captured(out_set_i[e], out_ways_i[e])) stream_rows_ok = 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (rst_i) stream_rows_ok)
+  else $error("nfe_uoc: a hit in the stream stage lost a line from its capture register");
+
   // a filled line is rewritten in place from the read two cycles before, and its bytes stay in
   // the I-cache line that its tag already names
   assert property (@(posedge clk_i) disable iff (rst_i)
@@ -365,11 +395,16 @@ bind nfe_uoc nfe_uoc_chk #(
     .stream_block_end_i(stream.block_end),
     .out_valid_i(out_valid),
     .out_idx_i(out_idx),
+    .out_set_i(out_set),
+    .out_ways_i(out_ways),
     .decide_i(u_decide.decide),
     .decide_hit_i(u_decide.decide_hit),
     .decide_idx_i(u_decide.cand.ftq_idx),
     .load_i(load),
     .load_idx_i(load_idx),
+    .load_set_i(load_set),
+    .load_ways_i(load_ways),
+    .cap_row_i(u_decide.cap_row_q),
     .ev_miss_i(ev_miss_o),
     .tag_valid_i(tag_valid),
     .tag_i(tag_state),

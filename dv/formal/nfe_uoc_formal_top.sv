@@ -154,6 +154,7 @@ module nfe_uoc_formal_top
   uoc_tag_t [SETS-1:0][WAYS-1:0] tag_state;
   way_mask_t [1:0] rd_en;
   logic [1:0][DATA_ROW_W-1:0] rd_row;
+  way_mask_t [1:0] capture;
   logic load;
   logic [HIT_SEQ_W-1:0] load_seq;
   logic [HIT_SEQ_W-1:0] align_seq;
@@ -233,6 +234,7 @@ module nfe_uoc_formal_top
       .rd_en_o(rd_en),
       .rd_row_o(rd_row),
       .rdata_i(rdata),
+      .capture_o(capture),
       .load_o(load),
       .load_idx_o(load_idx),
       .load_start_o(load_start),
@@ -405,9 +407,9 @@ module nfe_uoc_formal_top
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{rd_row, load, load_idx, load_start, load_taken, load_target, load_count,
-                    load_pick, load_set, load_ways, load_seq, align_seq, wr_data, rd_en, fill_rd,
-                    fill_rd_set, fill_rd_way};
+  assign unused = ^{rd_row, capture, load, load_idx, load_start, load_taken, load_target,
+                    load_count, load_pick, load_set, load_ways, load_seq, align_seq, wr_data, rd_en,
+                    fill_rd, fill_rd_set, fill_rd_way};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

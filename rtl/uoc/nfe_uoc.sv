@@ -98,6 +98,7 @@ module nfe_uoc
   way_mask_t [1:0] rd_en;
   logic [1:0][DATA_ROW_W-1:0] rd_row;
   uoc_line_t [1:0][WAYS-1:0] rdata;
+  way_mask_t [1:0] capture;
   ftq_idx_t load_idx;
   vaddr_t load_start;
   logic load_taken;
@@ -145,6 +146,7 @@ module nfe_uoc
       .rd_en_o(rd_en),
       .rd_row_o(rd_row),
       .rdata_i(rdata),
+      .capture_o(capture),
       .load_o(load),
       .load_idx_o(load_idx),
       .load_start_o(load_start),
@@ -186,6 +188,7 @@ module nfe_uoc
       .load_seq_i(load_seq),
       .align_seq_i(align_seq),
       .rdata_i(rdata),
+      .capture_i(capture),
       .stream(stream),
       .count_o(out_count),
       .held_o(out_held),

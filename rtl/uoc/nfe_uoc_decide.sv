@@ -30,10 +30,11 @@ module nfe_uoc_decide
     output logic [3:0][SET_W-1:0] clr_set_o,
     output logic [3:0][WAYS-1:0] clr_ways_o,
 
-    // data macro reads
+    // data macro reads, and the capture of each macro output into its register
     output logic [1:0][WAYS-1:0] rd_en_o,
     output logic [1:0][DATA_ROW_W-1:0] rd_row_o,
     input uoc_line_t [1:0][WAYS-1:0] rdata_i,
+    output logic [1:0][WAYS-1:0] capture_o,
 
     // registered hit decision for the stream stage
     output logic load_o,
@@ -96,6 +97,7 @@ module nfe_uoc_decide
     logic [1:0][BLOCK_UOP_W-1:0] count;
     uoc_pick_t [1:0][BLOCK_UOPS-1:0] pick;
     logic [1:0] read;
+    way_mask_t [1:0] cap;
   } entry_t;
 
   // decided block waiting for align
@@ -139,7 +141,6 @@ module nfe_uoc_decide
   logic [1:0][SET_W-1:0] lk_set;
   way_mask_t [1:0] match;
   way_mask_t [1:0] early_match;
-  way_mask_t [1:0] early_want;
   logic [1:0][DATA_ROW_W-1:0] early_row;
 
   assign window[0] = lookup.read_start[VA_W-1:5];
@@ -164,14 +165,14 @@ module nfe_uoc_decide
     for (int bank = 0; bank < 2; bank++) begin
       logic w;
       w = lookup.read_start[5] ^ bank[0];
-      early_want[bank] = early_match[w];
-      early_row[bank]  = DATA_ROW_W'(lk_set[w][SET_W-1:1]);
+      early_row[bank] = DATA_ROW_W'(lk_set[w][SET_W-1:1]);
     end
   end
 
   // coverage stage, in the I-cache tag stage of the block
   logic t2_valid_q;
   logic [1:0] t2_read_q;
+  way_mask_t [1:0] t2_cap_q;
   logic [1:0] t2_revoke;
   vaddr_t t2_start_q;
   logic t2_translated_q;
@@ -181,14 +182,17 @@ module nfe_uoc_decide
   uoc_tag_t [1:0][WAYS-1:0] t2_tag_q;
 
   logic [1:0] early_go;
+  way_mask_t [1:0] early_cap_next;
 
   always_ff @(posedge clk_i) begin
     if (rst_i || flush) begin
       t2_valid_q <= 1'b0;
       t2_read_q  <= '0;
+      t2_cap_q   <= '0;
     end else begin
       t2_valid_q <= lookup.read;
       t2_read_q  <= early_go;
+      t2_cap_q   <= early_cap_next;
     end
   end
 
@@ -281,6 +285,7 @@ module nfe_uoc_decide
     t2_entry.count = t2_count;
     t2_entry.pick = t2_pick;
     t2_entry.read = t2_read_q & ~t2_revoke;
+    for (int w = 0; w < 2; w++) t2_entry.cap[w] = t2_entry.read[w] ? t2_cap_q[w] : '0;
   end
 
   // tag parity errors invalidate the window in the next cycle
@@ -348,17 +353,28 @@ module nfe_uoc_decide
   assign str_known = str_valid_q[prev_idx_q];
   assign hit_try = cand_try && !(after_decoded && !str_straddle_q[prev_idx_q]);
 
-  // data parity of every stored micro-op of the lines the block uses
+  // data parity of every stored micro-op of the lines the block uses, kept beside each capture
+  // register from the macro output it was loaded from
+  logic [1:0][WAYS-1:0][LINE_UOPS-1:0] out_error;
+  logic [1:0][WAYS-1:0][LINE_UOPS-1:0] cap_error_q;
   logic data_error;
 
   always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        for (int s = 0; s < LINE_UOPS; s++) out_error[bank][way][s] = ^rdata_i[bank][way][s];
+      end
+    end
     data_error = 1'b0;
     for (int w = 0; w < 2; w++) begin
       logic bank;
       bank = cand.start[5] ^ w[0];
       for (int way = 0; way < WAYS; way++) begin
         for (int s = 0; s < LINE_UOPS; s++) begin
-          if (cand.slots[w][way][s] && (^rdata_i[bank][way][s])) data_error = 1'b1;
+          if (cand.slots[w][way][s] &&
+              (cand.cap[w][way] ? cap_error_q[bank][way][s] : out_error[bank][way][s])) begin
+            data_error = 1'b1;
+          end
         end
       end
     end
@@ -387,13 +403,25 @@ module nfe_uoc_decide
   assign out_space = (out_count_i + (STREAM_DEPTH_W + 1)'(load_q)) <
       (STREAM_DEPTH_W + 1)'(STREAM_DEPTH);
 
-  // every window that the block uses has been read
+  // every window that the block uses has been read, and each of its lines is in a capture
+  // register or is captured in this cycle
+  way_mask_t [1:0] capture;
   logic cand_data;
+  logic cand_captured;
 
   assign cand_data = ((cand.ways[0] == '0) || cand.read[0]) && ((cand.ways[1] == '0) || cand.read[1]);
 
+  always_comb begin
+    cand_captured = 1'b1;
+    for (int w = 0; w < 2; w++) begin
+      if ((cand.ways[w] & ~(cand.cap[w] | capture[cand.start[5]^w[0]])) != '0) begin
+        cand_captured = 1'b0;
+      end
+    end
+  end
+
   assign decide = cand_valid && !flush && (dq_count_q < COUNT_W'(DQ_DEPTH)) &&
-      (!need_str || str_known) && (!hit_try || (cand_data && out_space));
+      (!need_str || str_known) && (!hit_try || (cand_data && cand_captured && out_space));
   assign decide_hit = hit_try && !data_error;
 
   // every coverage block is written to the pending queue without waiting for the late decision,
@@ -404,49 +432,85 @@ module nfe_uoc_decide
   assign pq_pop  = decide;
   assign pq_push = t2_take;
 
-  // held macro outputs; every holder of a macro holds one row
-  logic [1:0][WAYS-1:0][DATA_ROW_W-1:0] held_row_q;
+  // each data macro output is loaded into a capture register in the cycle after its read, and the
+  // stream stage takes the micro-ops from there. Holders of a macro output share one row, and so
+  // do the holders of its capture register
+  logic [1:0][WAYS-1:0][DATA_ROW_W-1:0] out_row_q;
+  logic [1:0][WAYS-1:0][DATA_ROW_W-1:0] cap_row_q;
   logic load_finish;
-  way_mask_t [1:0] hold_out;
-  way_mask_t [1:0] hold_t2;
-  way_mask_t [PQ_DEPTH-1:0][1:0] hold_pq;
   logic [PQ_DEPTH-1:0] pq_live;
-  way_mask_t [1:0] held;
+  way_mask_t [1:0] cap_stage;
+  way_mask_t [PQ_DEPTH:0][1:0] rec_out;
+  way_mask_t [PQ_DEPTH:0][1:0] rec_cap;
+  way_mask_t [1:0] out_hold;
+  way_mask_t [1:0] cap_hold;
 
-  // the hit loaded this cycle frees its macros for a read when the queue takes it whole
+  // the hit loaded this cycle frees its registers when the queue takes it whole
   assign load_finish = load_q && (out_count_i == '0) &&
       (load_count_q <= BLOCK_UOP_W'(STREAM_W)) && out_write_i;
 
+  for (genvar e = 0; e < PQ_DEPTH; e++) begin : g_live
+    assign pq_live[e] = COUNT_W'(PTR_W'(PTR_W'(e) - pq_rd_q)) < pq_count_q;
+  end
+
+  // holders by age, pending blocks from the oldest and the coverage stage last
   always_comb begin
-    held = '0;
     for (int bank = 0; bank < 2; bank++) begin
       logic w;
       w = load_start_q[5] ^ bank[0];
-      hold_out[bank] = out_held_i[bank] | ((load_q && !load_finish) ? load_ways_q[w] : '0);
+      cap_stage[bank] = out_held_i[bank] | ((load_q && !load_finish) ? load_ways_q[w] : '0);
+      for (int k = 0; k < PQ_DEPTH; k++) begin
+        logic [PTR_W-1:0] at;
+        logic live;
+        at = pq_rd_q + PTR_W'(k);
+        w = pq_q[at].start[5] ^ bank[0];
+        live = (COUNT_W'(k) < pq_count_q) && pq_q[at].read[w];
+        rec_out[k][bank] = live ? (pq_q[at].ways[w] & ~pq_q[at].cap[w]) : '0;
+        rec_cap[k][bank] = live ? (pq_q[at].ways[w] & pq_q[at].cap[w]) : '0;
+      end
       w = t2_start_q[5] ^ bank[0];
-      hold_t2[bank] = (t2_valid_q && t2_read_q[w]) ? t2_match_q[w] : '0;
-      held[bank] = hold_out[bank] | hold_t2[bank];
-      for (int e = 0; e < PQ_DEPTH; e++) begin
-        w = pq_q[e].start[5] ^ bank[0];
-        pq_live[e] = COUNT_W'(PTR_W'(PTR_W'(e) - pq_rd_q)) < pq_count_q;
-        hold_pq[e][bank] = (pq_live[e] && pq_q[e].read[w]) ? pq_q[e].ways[w] : '0;
-        held[bank] = held[bank] | hold_pq[e][bank];
+      rec_out[PQ_DEPTH][bank] = (t2_valid_q && t2_read_q[w]) ? (t2_match_q[w] & ~t2_cap_q[w]) : '0;
+      rec_cap[PQ_DEPTH][bank] = (t2_valid_q && t2_read_q[w]) ? (t2_match_q[w] & t2_cap_q[w]) : '0;
+      out_hold[bank] = '0;
+      cap_hold[bank] = cap_stage[bank];
+      for (int k = 0; k <= PQ_DEPTH; k++) begin
+        out_hold[bank] = out_hold[bank] | rec_out[k][bank];
+        cap_hold[bank] = cap_hold[bank] | rec_cap[k][bank];
       end
     end
   end
 
-  // the oldest pending block that could hit and lacks a window's data reads it; holders older
-  // than it hold it back, and younger ones lose their read and read again later
+  // every holder of a capture register is older than every holder of the macro output, so an
+  // output is captured as soon as no block holds the register
+  assign capture = out_hold & ~cap_hold;
+
+  always_ff @(posedge clk_i) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (capture[bank][way]) begin
+          cap_row_q[bank][way]   <= out_row_q[bank][way];
+          cap_error_q[bank][way] <= out_error[bank][way];
+        end
+      end
+    end
+  end
+
+  // the oldest pending block that could hit and lacks a window's data reads it. Older holders of
+  // another row in a macro output hold it back. Younger holders of another row lose their read and
+  // read again later, so that no younger block keeps an older one from its read or its capture
   logic late_want;
   logic [PTR_W-1:0] late_slot;
   logic [PTR_W-1:0] late_pos;
   way_mask_t [1:0] late_ways;
   logic [1:0][DATA_ROW_W-1:0] late_row;
   logic [1:0] late_windows;
-  way_mask_t [1:0] hold_older;
+  way_mask_t [1:0] late_cap;
+  way_mask_t [1:0] late_out;
+  way_mask_t [1:0] late_read;
+  way_mask_t [1:0] out_older;
   logic late_blocked;
   logic late_go;
-  way_mask_t [1:0] revoke;
+  logic [PQ_DEPTH:0][1:0] lose;
 
   always_comb begin
     late_want = 1'b0;
@@ -467,82 +531,76 @@ module nfe_uoc_decide
     for (int w = 0; w < 2; w++) begin
       late_windows[w] = late_want && (pq_q[late_slot].ways[w] != '0) && !pq_q[late_slot].read[w];
     end
-    hold_older = hold_out;
+    late_blocked = 1'b0;
     for (int bank = 0; bank < 2; bank++) begin
       logic w;
       w = pq_q[late_slot].start[5] ^ bank[0];
       late_ways[bank] = late_windows[w] ? pq_q[late_slot].ways[w] : '0;
-      late_row[bank]  = DATA_ROW_W'(pq_q[late_slot].set[w][SET_W-1:1]);
+      late_row[bank] = DATA_ROW_W'(pq_q[late_slot].set[w][SET_W-1:1]);
+      out_older[bank] = '0;
       for (int k = 0; k < PQ_DEPTH; k++) begin
-        if (PTR_W'(k) < late_pos) hold_older[bank] = hold_older[bank] | hold_pq[pq_rd_q+PTR_W'(k)][bank];
+        if (PTR_W'(k) < late_pos) out_older[bank] = out_older[bank] | rec_out[k][bank];
       end
-    end
-    late_blocked = 1'b0;
-    for (int bank = 0; bank < 2; bank++) begin
       for (int way = 0; way < WAYS; way++) begin
-        if (late_ways[bank][way] && hold_older[bank][way] &&
-            (held_row_q[bank][way] != late_row[bank])) begin
-          late_blocked = 1'b1;
-        end
+        late_cap[bank][way] = late_ways[bank][way] && cap_hold[bank][way] &&
+            !out_older[bank][way] && (cap_row_q[bank][way] == late_row[bank]);
+        late_out[bank][way] = late_ways[bank][way] && !late_cap[bank][way] &&
+            out_hold[bank][way] && (out_row_q[bank][way] == late_row[bank]);
       end
+      late_read[bank] = late_ways[bank] & ~late_cap[bank] & ~late_out[bank];
+      if ((late_read[bank] & out_older[bank] & ~capture[bank]) != '0) late_blocked = 1'b1;
     end
   end
 
   assign late_go = late_want && !late_blocked;
 
   always_comb begin
-    for (int bank = 0; bank < 2; bank++) begin
-      for (int way = 0; way < WAYS; way++) begin
-        revoke[bank][way] = late_go && late_ways[bank][way] && held[bank][way] &&
-            (held_row_q[bank][way] != late_row[bank]);
+    for (int k = 0; k <= PQ_DEPTH; k++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        lose[k][bank] = late_go && ((k == PQ_DEPTH) || (PTR_W'(k) > late_pos)) &&
+            (((rec_out[k][bank] & late_read[bank]) != '0) ||
+             ((rec_cap[k][bank] & late_ways[bank] & ~late_cap[bank]) != '0));
       end
     end
-    for (int w = 0; w < 2; w++) begin
-      t2_revoke[w] = t2_read_q[w] && ((t2_match_q[w] & revoke[t2_start_q[5] ^ w[0]]) != '0);
-    end
+    for (int w = 0; w < 2; w++) t2_revoke[w] = t2_read_q[w] && lose[PQ_DEPTH][t2_start_q[5]^w[0]];
   end
 
-  // the launch reads each window whose macros hold nothing of another row
+  // the launch shares a held register or output of the same row, and reads each window whose
+  // other macros can take the read, because their output is free or captured in this cycle
+  way_mask_t [1:0] early_cap;
+  way_mask_t [1:0] early_out;
+  way_mask_t [1:0] early_read;
   logic [1:0] early_blocked;
 
   always_comb begin
     for (int w = 0; w < 2; w++) begin
       logic bank;
       bank = lookup.read_start[5] ^ w[0];
-      early_blocked[w] = 1'b0;
       for (int way = 0; way < WAYS; way++) begin
-        if (early_match[w][way] && held[bank][way] &&
-            (held_row_q[bank][way] != early_row[bank])) begin
-          early_blocked[w] = 1'b1;
-        end
+        early_cap[w][way] = early_match[w][way] && cap_hold[bank][way] && !out_hold[bank][way] &&
+            (cap_row_q[bank][way] == early_row[bank]);
+        early_out[w][way] = early_match[w][way] && !early_cap[w][way] && out_hold[bank][way] &&
+            (out_row_q[bank][way] == early_row[bank]);
       end
+      early_read[w] = early_match[w] & ~early_cap[w] & ~early_out[w];
+      early_blocked[w] = (early_read[w] & out_hold[bank] & ~capture[bank]) != '0;
       early_go[w] = lookup.read && !late_go && (early_match[w] != '0) && !early_blocked[w];
+      early_cap_next[w] = early_go[w] ? (early_cap[w] | (early_out[w] & capture[bank])) : '0;
     end
   end
 
-  // a macro held with the same row is shared rather than read again, so its output never changes
-  // after the parity check of a block that uses it
   for (genvar bank = 0; bank < 2; bank++) begin : g_read
-    way_mask_t want;
-    way_mask_t same;
+    logic w;
 
-    assign want = late_go ? late_ways[bank] :
-        (early_go[lookup.read_start[5] ^ bank[0]] ? early_want[bank] : '0);
+    assign w = lookup.read_start[5] ^ bank[0];
     assign rd_row_o[bank] = late_go ? late_row[bank] : early_row[bank];
-
-    always_comb begin
-      for (int way = 0; way < WAYS; way++) begin
-        same[way] = held[bank][way] && (held_row_q[bank][way] == rd_row_o[bank]);
-      end
-    end
-
-    assign rd_en_o[bank] = want & ~same;
+    assign rd_en_o[bank] = late_go ? late_read[bank] : (early_go[w] ? early_read[w] : '0);
   end
 
   always_ff @(posedge clk_i) begin
     for (int bank = 0; bank < 2; bank++) begin
       for (int way = 0; way < WAYS; way++) begin
-        if (rd_en_o[bank][way]) held_row_q[bank][way] <= rd_row_o[bank];
+        if (rd_en_o[bank][way]) out_row_q[bank][way] <= rd_row_o[bank];
       end
     end
   end
@@ -563,6 +621,9 @@ module nfe_uoc_decide
     for (int e = 0; e < PQ_DEPTH; e++) begin
       if (pq_push && (pq_wr_q == PTR_W'(e))) begin
         pq_q[e] <= t2_entry;
+        for (int w = 0; w < 2; w++) begin
+          if (t2_entry.read[w]) pq_q[e].cap[w] <= t2_entry.cap[w] | capture[t2_start_q[5]^w[0]];
+        end
       end else begin
         if (lines_reported(pq_q[e].start, pq_q[e].line_cross, pq_q[e].line_way)) begin
           pq_q[e].gone <= 1'b1;
@@ -570,10 +631,14 @@ module nfe_uoc_decide
         for (int w = 0; w < 2; w++) begin
           logic bank;
           bank = pq_q[e].start[5] ^ w[0];
-          if (late_go && (late_slot == PTR_W'(e))) begin
-            if (late_windows[w]) pq_q[e].read[w] <= 1'b1;
-          end else if ((pq_q[e].ways[w] & revoke[bank]) != '0) begin
+          if (late_go && (late_slot == PTR_W'(e)) && late_windows[w]) begin
+            pq_q[e].read[w] <= 1'b1;
+            pq_q[e].cap[w]  <= late_cap[bank] | (late_out[bank] & capture[bank]);
+          end else if (lose[PTR_W'(PTR_W'(e)-pq_rd_q)][bank]) begin
             pq_q[e].read[w] <= 1'b0;
+            pq_q[e].cap[w]  <= '0;
+          end else if (pq_q[e].read[w]) begin
+            pq_q[e].cap[w] <= pq_q[e].cap[w] | (capture[bank] & pq_q[e].ways[w]);
           end
         end
       end
@@ -759,7 +824,8 @@ module nfe_uoc_decide
     assign clr_ways_o[2+w] = data_clr_ways_q[w];
   end
 
-  assign data_busy_o = rd_en_o | held;
+  assign data_busy_o = rd_en_o | out_hold;
+  assign capture_o   = capture;
 
   // lines that the coverage stage, the pending blocks and the hit being loaded will read
   always_comb begin

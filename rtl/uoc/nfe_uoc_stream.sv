@@ -25,12 +25,13 @@ module nfe_uoc_stream
     // number of the next hit that align takes
     input logic [HIT_SEQ_W-1:0] align_seq_i,
 
-    // macro outputs, held while a block waits here
+    // macro outputs, loaded into the capture registers in the cycle after their read
     input uoc_line_t [1:0][WAYS-1:0] rdata_i,
+    input logic [1:0][WAYS-1:0] capture_i,
 
     nfe_uopq_wr_if.producer stream,
 
-    // waiting hits and the macros they hold
+    // waiting hits and the capture registers they hold
     output logic [STREAM_DEPTH_W:0] count_o,
     output logic [1:0][WAYS-1:0] held_o,
     output logic [STREAM_DEPTH-1:0] valid_o,
@@ -77,6 +78,23 @@ module nfe_uoc_stream
     load.seq = load_seq_i;
   end
 
+  // capture registers, without the parity bit, which is checked before the decision
+  localparam int unsigned KEPT_W = $bits(uoc_uop_t) - 1;
+
+  logic [1:0][WAYS-1:0][LINE_UOPS-1:0][KEPT_W-1:0] cap_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (capture_i[bank][way]) begin
+          for (int s = 0; s < LINE_UOPS; s++) begin
+            cap_q[bank][way][s] <= rdata_i[bank][way][s][KEPT_W:1];
+          end
+        end
+      end
+    end
+  end
+
   // the oldest waiting hit, or the new one when none waits
   logic waiting;
   logic cur_valid;
@@ -106,7 +124,7 @@ module nfe_uoc_stream
       logic [OFF_W-1:0] offset;
       logic [PAGE_OFF_W-1:0] page_off;
 
-      // one multiplexer per queue position over the held macro outputs
+      // one multiplexer per queue position over the capture registers
       position = {1'b0, cur_group, 3'd0} + BLOCK_UOP_W'(lane);
       pick = cur.pick[position[3:0]];
       bank = cur.start[5] ^ pick.parcel[4];
@@ -115,7 +133,7 @@ module nfe_uoc_stream
       for (int way = 0; way < WAYS; way++) begin
         for (int s = 0; s < LINE_UOPS; s++) begin
           if ((pick.way == SLOT_W'(way)) && (pick.slot == SLOT_W'(s))) begin
-            stored = rdata_i[bank][way][s];
+            stored = uoc_uop_t'({cap_q[bank][way][s], 1'b0});
           end
         end
       end
@@ -229,7 +247,8 @@ module nfe_uoc_stream
     if (enqueue) hit_q[wr_q] <= load;
   end
 
-  // held macros by bank, from the registers
+  // held capture registers by bank; the head frees its own in the cycle in which the queue takes
+  // its last group
   always_comb begin
     held_o = '0;
     for (int e = 0; e < STREAM_DEPTH; e++) begin
@@ -239,17 +258,18 @@ module nfe_uoc_stream
       set_o[e] = hit_q[e].set;
       ways_o[e] = hit_q[e].ways;
       for (int bank = 0; bank < 2; bank++) begin
-        if (valid_o[e]) held_o[bank] = held_o[bank] | hit_q[e].ways[hit_q[e].start[5] ^ bank[0]];
+        if (valid_o[e] && !(waiting && head_done && (rd_q == STREAM_DEPTH_W'(e)))) begin
+          held_o[bank] = held_o[bank] | hit_q[e].ways[hit_q[e].start[5]^bank[0]];
+        end
       end
     end
   end
 
   assign count_o = count_q;
 
-  // data parity is checked before the decision
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{parity_unused, cur.set, cur.ways, cur.seq};
+  assign unused = ^{rdata_i, parity_unused, cur.set, cur.ways, cur.seq};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

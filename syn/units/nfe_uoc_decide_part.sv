@@ -82,6 +82,7 @@ module nfe_uoc_decide_part
     output logic [1:0][WAYS-1:0] rd_en_o,
     output logic [1:0][DATA_ROW_W-1:0] rd_row_o,
     input uoc_line_t [1:0][WAYS-1:0] rdata_i,
+    output logic [1:0][WAYS-1:0] capture_o,
 
     // registered hit decision for the stream stage
     output logic load_o,
@@ -193,6 +194,7 @@ module nfe_uoc_decide_part
       .rd_en_o(rd_en_o),
       .rd_row_o(rd_row_o),
       .rdata_i(rdata_i),
+      .capture_o(capture_o),
       .load_o(load_o),
       .load_idx_o(load_idx_o),
       .load_start_o(load_start_o),

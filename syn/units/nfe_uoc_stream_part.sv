@@ -44,8 +44,9 @@ module nfe_uoc_stream_part
     // number of the next hit that align takes
     input logic [HIT_SEQ_W-1:0] align_seq_i,
 
-    // macro outputs, held while a block waits here
+    // macro outputs, loaded into the capture registers in the cycle after their read
     input uoc_line_t [1:0][WAYS-1:0] rdata_i,
+    input logic [1:0][WAYS-1:0] capture_i,
 
     // streamed writes
     input ftq_idx_t stream_expect_idx_i,
@@ -120,6 +121,7 @@ module nfe_uoc_stream_part
       .load_seq_i(load_seq_i),
       .align_seq_i(align_seq_i),
       .rdata_i(rdata_i),
+      .capture_i(capture_i),
       .stream(u_stream_if.producer),
       .count_o(count_o),
       .held_o(held_o),
