@@ -565,8 +565,9 @@ module nfe_uoc_decide
     for (int w = 0; w < 2; w++) t2_revoke[w] = t2_read_q[w] && lose[PQ_DEPTH][t2_start_q[5]^w[0]];
   end
 
-  // the launch shares a held register or output of the same row, and reads each window whose
-  // other macros can take the read, because their output is free or captured in this cycle
+  // the launch shares a register or output held with its row, and reads the other ways of a window
+  // when their outputs are free or captured in this cycle. It shares a register only while no
+  // block waits on that macro's output, which would otherwise wait behind a younger holder
   way_mask_t [1:0] early_cap;
   way_mask_t [1:0] early_out;
   way_mask_t [1:0] early_read;

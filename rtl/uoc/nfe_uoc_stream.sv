@@ -247,8 +247,8 @@ module nfe_uoc_stream
     if (enqueue) hit_q[wr_q] <= load;
   end
 
-  // held capture registers by bank; the head frees its own in the cycle in which the queue takes
-  // its last group
+  // held capture registers by bank, where the head frees its own in the cycle in which the queue
+  // takes its last group
   always_comb begin
     held_o = '0;
     for (int e = 0; e < STREAM_DEPTH; e++) begin
