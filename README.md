@@ -140,6 +140,7 @@ point.
 | --- | --- | --- | --- |
 | sustained micro-ops per cycle, 8-instruction blocks, always ready | 5.4 | 5.99 | `--elf sw/bb8.elf --seed 1 --ready 100 --expect-delivery 5.4` |
 | sustained micro-ops per cycle, taken branch every 4 instructions | 3.7 | 3.99 | `--elf sw/bb4.elf --seed 1 --ready 100 --expect-delivery 3.7` |
+| sustained micro-ops per cycle, taken-branch loops that fit the micro-op cache, with no block of the window decoded | 5.4 with 8-instruction blocks, 3.7 with 4 | 5.990 to 5.994 on 8 and 20 blocks of 8 instructions 64 bytes apart and on 8-instruction blocks 32 bytes apart from byte 4 of a window. 3.992 to 3.998 on 8 and 20 blocks of 4 instructions 64 bytes apart, on blocks of 4 instructions 96 bytes apart from byte 20, on 3, 15 and 31 window-aligned blocks of 4 instructions 32 bytes apart that each end in a taken BEQ, and on 3 and 31 such blocks that end in a JAL with a BNEZ back edge | the 13 `uoc_fit_*` lines, e.g. `--elf obj/cases/uoc_fit_b8_stride64_n8.elf --seed 1 --ready 100 --expect-delivery 5.4 --expect-no-uoc-miss` (`make test`) |
 | sustained micro-ops per cycle, 128 taken blocks of 4 and of 8 instructions | 3.7, 5.4 | 3.99, 4.99. The 8-instruction loop does not fit. Its 257 lines fall in the 32 even sets, 8 lines to a set of 6 ways, so at most 193 lines (75%) stay resident, and 64.12% of its blocks were streamed | `--elf sw/bb4_128.elf --seed 1 --ready 100 --upc-target 3.7`, `sw/bb8_128.elf` likewise |
 | sustained micro-ops per cycle, 200 and 576 taken blocks of 4 instructions | 3.7 | 3.96, 3.83. The 576-block loop does not fit. It needs 577 lines of the 384 that the cache has, 9 or 10 to a set, so at most 384 lines (67%) stay resident, and 49.02% of its blocks were streamed | `sw/bb4_200.elf`, `sw/bb4_576.elf` with `--seed 1 --ready 100` |
 | micro-ops per cycle, 128 blocks of 4 with one mispredicted branch per iteration | result only | 2.93 | `--elf sw/bb4_128_mispredict.elf --seed 1 --ready 100 --expect-hit-latency 5` |
@@ -147,7 +148,7 @@ point.
 | prediction bubbles per taken block predicted by the main BTB only, direction from TAGE or not | at most 1 | 1.0 (max 1) on every run | same |
 | successor-table hits | result only | 15,206 (bb4_128), 18,474 (bb4_576), 6,617 (succ_chain) | the kernel lines above and `--elf obj/cases/succ_chain.elf --seed 1 --ready 100` |
 | redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 1,107 of calltree, all 542, 451, 139, 108, 85, 100 and 63 of the seven random lines with `--expect-hit-latency 5`, all 413 of the seed 41 line, all 599 of `redirect_meets_training`). `uoc_hit_itlb_walk` counts 225 hit redirects apart, whose first block waited for a walk (up to 23 cycles) | bb4_128_mispredict line above, calltree, the random lines with `--expect-hit-latency 5`, `--elf obj/cases/uoc_hit_itlb_walk.elf --seed 1 --expect-hit-latency 5`, `--elf obj/cases/redirect_meets_training.elf --seed 1 --ready 100 --expect-hit-latency 5` |
-| redirect to first micro-op, I-cache and decoder, with the block's lines in the I-cache and its translation in the ITLB | 8 cycles | 10 on page-straddling targets: all 245 counted redirects to the function of `decode_redirect_page_end` whose first instruction is a 32-bit instruction on the last parcel of a page, all 245 of `decode_redirect_page_end_sv39` (the same targets in S mode on 4 KiB pages) and 1 of the 194 of random seed 7; 9 on 2 of the 366 of random seed 5. 8 on every other counted redirect: the decoded mid-page control of both cases, all 17 of calltree, 1 of bb4_128_mispredict, 7 of `uoc_hit_itlb_walk`, 604 of `redirect_meets_training` and all 474, 230, 102, 105, 112 and 540 of the other random lines. The 16-bit page-end control and the other mid-page function were streamed. Redirects whose block's lines were read or whose pages were walked are counted apart | `--elf obj/cases/decode_redirect_page_end.elf --seed 1 --expect-hit-latency 5 --expect-decode-latency 8`, `decode_redirect_page_end_sv39` likewise, calltree and the lines with `--expect-hit-latency 5`, each with `--expect-decode-latency 8` (`make test`) |
+| redirect to first micro-op, I-cache and decoder, with the block's lines in the I-cache and its translation in the ITLB | 8 cycles | 10 on page-straddling targets: all 245 counted redirects to the function of `decode_redirect_page_end` whose first instruction is a 32-bit instruction on the last parcel of a page, all 245 of `decode_redirect_page_end_sv39` (the same targets in S mode on 4 KiB pages) and 1 of the 199 of random seed 7; 9 on 2 of the 362 of random seed 5. 8 on every other counted redirect: the decoded mid-page control of both cases, all 15 of calltree, 1 of bb4_128_mispredict, 8 of `uoc_hit_itlb_walk`, 604 of `redirect_meets_training` and all 477, 231, 101, 108, 114 and 538 of the other random lines. The 16-bit page-end control and the other mid-page function were streamed. Redirects whose block's lines were read or whose pages were walked are counted apart | `--elf obj/cases/decode_redirect_page_end.elf --seed 1 --expect-hit-latency 5 --expect-decode-latency 8`, `decode_redirect_page_end_sv39` likewise, calltree and the lines with `--expect-hit-latency 5`, each with `--expect-decode-latency 8` (`make test`) |
 | micro-op cache hit rate, footprint half the capacity, with the lines it needs when every window is packed six micro-ops to a line | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass, 289 lines); 93.41% and 91.92% with random entry offsets and 8- and 4-instruction blocks (325 lines with three sets over six, and 397 lines, more than the cache has); 38.10% on a straight loop of 32-bit instructions with its head at byte 4 of a window (289 lines); 97.45% on RVC-dense windows with fused pairs (266 lines) | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf`, `obj/cases/uoc_half_straight_head4.elf`, `obj/cases/uoc_half_rvc_fused.elf` likewise |
 | micro-ops per cycle, RVC-dense straight loop in which every block completes a 32-bit instruction begun on parcel 15 of the block before | result only | 3.976, against 4.290 before the micro-op cache decision was registered and 3.770 while such an instruction took a decode group of its own. Sustained delivery 4.210 (4.570 and 3.975). The micro-op cache streamed 34.03% of the blocks in all three. What keeps the figure below 4.290 has not been analysed | `--elf obj/cases/decode_straddle_groups.elf --seed 1 --ready 100` |
 | branch MPKI, calltree | result only | 22.5 (39.7 with the bimodal base alone, measured before this release) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
@@ -265,7 +266,6 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | micro-op cache hit rate 38.10% on `uoc_half_straight_head4` (`--elf obj/cases/uoc_half_straight_head4.elf --seed 1 --ready 100 --expect-hit-rate 95`, target 95%; the loop needs 289 lines) | every block of the loop falls through to the next, and a fall-through block after a decoded block that does not straddle into it is decoded too, so one miss takes the rest of a pass to the decoder. Looking such a block up at its start, once the straddle report of the decoded block is known, raised the figure to 90.02%, but failed the random run of seed 3 of `tb-uoc` at 64 and 16 sets: at cycle 136 block 35 at 0x2000 hit after the decoded block 34 and streamed the micro-ops of a window built at cycle 88 (0x688c0b03 at 0x2000) where the bench's model expects 0x7d41, with no fence, context change or I-cache report of that line between. Not analysed further, so the rule was not changed. In the 90.02% run the same nine blocks, all in sets 2 to 18 that hold three of the loop's windows of two lines, missed in every pass until cycle 8,500, because the fill of their window's last line did not take place and the append took a third way. Listed as a failing run |
 | `--random 20000 --seed 41 --ready 70 --resolve 8:40 --expect-hit-latency 5 --expect-decode-latency 8` fails the I-cache miss event check at cycle 25,839 | seven fills whose last beats had arrived by cycle 25,790 waited in their buffers and were installed one at a time between cycles 25,791 and 25,838, each after the install hold of a redirect. A lookup of line 0x80017040 in the cycle of its install raised the miss event for one cycle, and the harness accepts a miss event only within five cycles of a fill. No AXI read was needed. The run passed before the micro-op cache took capture registers, which moved the cycles of its redirects. Listed as a failing run |
 | sustained delivery of 4.99 micro-ops per cycle on 128 blocks of 8 with gaps, a loop that does not fit the micro-op cache (target 5.4, `--elf sw/bb8_128.elf --seed 1 --ready 100 --upc-target 5.4` in `make test`) | the loop needs 257 lines in 32 sets, of which at most 75% can stay resident, and the micro-op cache streamed 64% of its blocks. The share was 71% (5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5, and 73% (4.61) while a hit kept its data macros from the next read. A macro that a lookup reads in every cycle is busy for the build, which probably declines or moves more line writes in an overfilled set now that hits follow each other in every cycle. Neither effect has been analysed |
-| sustained delivery below the target on taken-branch loops that fit the micro-op cache, with no block of the measured window decoded: 3.99 to 4.00 micro-ops per cycle on 8 and 20 blocks of 8 instructions 64 bytes apart and on 8-instruction blocks 32 bytes apart from byte 4 of a window (target 5.4); 2.13 and 2.05 on 8 and 20 blocks of 4 instructions 64 bytes apart, 2.00 on blocks of 4 instructions 96 bytes apart from byte 20; 3.00, 3.16 and 3.17 on 3, 15 and 31 window-aligned blocks of 4 instructions 32 bytes apart that each end in a taken BEQ, and 3.00 and 3.18 on 3 and 31 such blocks that end in a JAL with a BNEZ back edge (target 3.7). The 13 `uoc_fit_*` lines of `top_runs.txt` are listed as failing runs | the micro-op cache writes one block to the queue every second cycle where the blocks leave gaps or start inside a window (27,462 queue writes in 50,233 cycles on 8 blocks of 8 at a 64-byte stride, 49,974 in 89,611 on 8 blocks of 4) and about three blocks in four cycles on the window-aligned blocks with conditional ends (50,012 in 65,237 on 3 blocks), while the micro-BTB predicts every taken block of the loops without a bubble and the FTQ is full in 19% to 47% of the cycles. The 16-block loop of `sw/bb8.elf`, window-aligned blocks 32 bytes apart, is written at one block a cycle (5.99). Not analysed further from the ports |
 | a redirect to a 32-bit instruction on the last parcel of a page reaches the queue head through the I-cache and decoder in 10 cycles (target 8), with both lines filled long before. All 245 such redirects of `decode_redirect_page_end` take 10, and so do all 245 of `decode_redirect_page_end_sv39` in S mode with both pages in the ITLB, an interrupt of random seed 7 at cycle 8,041 to 0x80006ffe takes 10, and two mispredicts of random seed 5 at cycles 4,055 and 4,211 to 0x80004ffe take 9. The four lines with `--expect-decode-latency 8` that show it are listed as failing runs | the block's s0 write is seen 2 cycles and its decision 4 cycles after the redirect, and its one micro-op reaches the head 6 cycles after the decision. The instruction takes its second parcel from the next block, on the next page. Not analysed further from the ports |
 | the whole design misses 400 MHz at the slow corner by 4,007.2 ps before placement, with 1,764,053 cells against a budget of 1.2 million (`make synth`) | the chain from the micro-op cache decision through `nfe_align` back into the decision stage is cut: the decision is registered before `nfe_align` reads it, the tag compare runs in the I-cache launch cycle, the coverage test is computed for all 16 ends, the stream stage selects from the held macro outputs, and the queue admits by credit from its own registers. What is left: the build's write phase searches the tags of its set, chooses append, skip and victim and assembles the line and its metadata in one cycle (-4,007.2 ps, and -4,273.2 ps alone); the decision stage, the stream stage and `nfe_align` still have paths from an input port to an output port (the launch start through the tag compare to the data macro read enables, the registered hit to the queue write, and the block and decision inputs to align's pop); the fetch replay is not built (see below); `nfe_decode`, `nfe_ftq`, `nfe_bpu`, `nfe_uopq` and `nfe_icache` miss by 84 to 670 ps alone. `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. The last run took 33 minutes beside other builds. These figures predate the capture registers of the micro-op cache data macros (14,316 flops), which have not been synthesized, and the stream stage now selects from those registers |
 | `nfe_decode`, `nfe_ftq` and `nfe_bpu` miss 400 MHz on their own at the slow corner by 466.7, 487.3 and 670.5 ps (`make synth UNIT=<module>`) | the second stage of `nfe_decode` (fusion, packing and the merge with the carry register) reaches `uop` about 470 ps after its 1,000 ps. The worst FTQ paths are the read ports of the next row. In `nfe_bpu` the return-stack snapshot of the s0 block takes the push or pop of the s1 block, so `s0_snap` waits on the BTB macro and the s1 override |
