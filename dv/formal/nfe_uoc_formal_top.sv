@@ -44,6 +44,7 @@ module nfe_uoc_formal_top
     input logic [STREAM_DEPTH_W:0] out_count,
     input logic out_write,
     input logic [1:0][WAYS-1:0] out_held,
+    input logic [1:0][WAYS-1:0] out_last,
     input logic [STREAM_DEPTH-1:0] out_valid,
     input logic [STREAM_DEPTH-1:0][1:0][SET_W-1:0] out_set,
     input logic [STREAM_DEPTH-1:0][1:0][WAYS-1:0] out_ways
@@ -249,6 +250,7 @@ module nfe_uoc_formal_top
       .out_count_i(out_count),
       .out_write_i(out_write),
       .out_held_i(out_held),
+      .out_last_i(out_last),
       .brec_push_o(brec_push),
       .brec_o(brec),
       .lock_valid_o(lock_valid),

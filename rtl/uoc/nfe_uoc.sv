@@ -109,6 +109,7 @@ module nfe_uoc
   logic [HIT_SEQ_W-1:0] align_seq;
   logic [STREAM_DEPTH_W:0] out_count;
   way_mask_t [1:0] out_held;
+  way_mask_t [1:0] out_last;
   logic [STREAM_DEPTH-1:0] out_valid;
   ftq_idx_t [STREAM_DEPTH-1:0] out_idx;
   logic [STREAM_DEPTH-1:0][1:0][SET_W-1:0] out_set;
@@ -161,6 +162,7 @@ module nfe_uoc
       .out_count_i(out_count),
       .out_write_i(stream.valid),
       .out_held_i(out_held),
+      .out_last_i(out_last),
       .brec_push_o(brec_push),
       .brec_o(brec),
       .lock_valid_o(lock_valid),
@@ -192,6 +194,7 @@ module nfe_uoc
       .stream(stream),
       .count_o(out_count),
       .held_o(out_held),
+      .last_o(out_last),
       .valid_o(out_valid),
       .idx_o(out_idx),
       .set_o(out_set),

@@ -53,6 +53,7 @@ module nfe_uoc_decide
     input logic [STREAM_DEPTH_W:0] out_count_i,
     input logic out_write_i,
     input logic [1:0][WAYS-1:0] out_held_i,
+    input logic [1:0][WAYS-1:0] out_last_i,
 
     // decoded block handed to the build buffer
     output logic brec_push_o,
@@ -445,7 +446,8 @@ module nfe_uoc_decide
   way_mask_t [1:0] out_hold;
   way_mask_t [1:0] cap_hold;
 
-  // the hit loaded this cycle frees its registers when the queue takes it whole
+  // the hit loaded this cycle frees its registers when the queue takes it whole, and a waiting head
+  // when the queue takes its last group
   assign load_finish = load_q && (out_count_i == '0) &&
       (load_count_q <= BLOCK_UOP_W'(STREAM_W)) && out_write_i;
 
@@ -458,7 +460,8 @@ module nfe_uoc_decide
     for (int bank = 0; bank < 2; bank++) begin
       logic w;
       w = load_start_q[5] ^ bank[0];
-      cap_stage[bank] = out_held_i[bank] | ((load_q && !load_finish) ? load_ways_q[w] : '0);
+      cap_stage[bank] = out_held_i[bank] | (out_write_i ? '0 : out_last_i[bank]) |
+          ((load_q && !load_finish) ? load_ways_q[w] : '0);
       for (int k = 0; k < PQ_DEPTH; k++) begin
         logic [PTR_W-1:0] at;
         logic live;

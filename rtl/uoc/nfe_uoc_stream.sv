@@ -34,6 +34,7 @@ module nfe_uoc_stream
     // waiting hits and the capture registers they hold
     output logic [STREAM_DEPTH_W:0] count_o,
     output logic [1:0][WAYS-1:0] held_o,
+    output logic [1:0][WAYS-1:0] last_o,
     output logic [STREAM_DEPTH-1:0] valid_o,
     output ftq_idx_t [STREAM_DEPTH-1:0] idx_o,
     output logic [STREAM_DEPTH-1:0][1:0][SET_W-1:0] set_o,
@@ -247,10 +248,15 @@ module nfe_uoc_stream
     if (enqueue) hit_q[wr_q] <= load;
   end
 
-  // held capture registers by bank, where the head frees its own in the cycle in which the queue
-  // takes its last group
+  // held capture registers by bank, from the registers. A waiting head in its last group is given
+  // apart, because it frees its registers in the cycle in which the queue takes that group
+  logic head_last;
+
+  assign head_last = waiting && group_end;
+
   always_comb begin
     held_o = '0;
+    last_o = '0;
     for (int e = 0; e < STREAM_DEPTH; e++) begin
       valid_o[e] = (STREAM_DEPTH_W'(STREAM_DEPTH_W'(e) - rd_q) < count_q[STREAM_DEPTH_W-1:0]) ||
           (count_q[STREAM_DEPTH_W] != 1'b0);
@@ -258,7 +264,9 @@ module nfe_uoc_stream
       set_o[e] = hit_q[e].set;
       ways_o[e] = hit_q[e].ways;
       for (int bank = 0; bank < 2; bank++) begin
-        if (valid_o[e] && !(waiting && head_done && (rd_q == STREAM_DEPTH_W'(e)))) begin
+        if (valid_o[e] && head_last && (rd_q == STREAM_DEPTH_W'(e))) begin
+          last_o[bank] = last_o[bank] | hit_q[e].ways[hit_q[e].start[5]^bank[0]];
+        end else if (valid_o[e]) begin
           held_o[bank] = held_o[bank] | hit_q[e].ways[hit_q[e].start[5]^bank[0]];
         end
       end

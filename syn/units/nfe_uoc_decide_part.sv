@@ -101,6 +101,7 @@ module nfe_uoc_decide_part
     input logic [STREAM_DEPTH_W:0] out_count_i,
     input logic out_write_i,
     input logic [1:0][WAYS-1:0] out_held_i,
+    input logic [1:0][WAYS-1:0] out_last_i,
 
     // decoded block handed to the build buffer
     output logic brec_push_o,
@@ -209,6 +210,7 @@ module nfe_uoc_decide_part
       .out_count_i(out_count_i),
       .out_write_i(out_write_i),
       .out_held_i(out_held_i),
+      .out_last_i(out_last_i),
       .brec_push_o(brec_push_o),
       .brec_o(brec_o),
       .lock_valid_o(lock_valid_o),

@@ -62,6 +62,7 @@ module nfe_uoc_stream_part
     // waiting hits and the macros they hold
     output logic [STREAM_DEPTH_W:0] count_o,
     output logic [1:0][WAYS-1:0] held_o,
+    output logic [1:0][WAYS-1:0] last_o,
     output logic [STREAM_DEPTH-1:0] valid_o,
     output ftq_idx_t [STREAM_DEPTH-1:0] idx_o,
     output logic [STREAM_DEPTH-1:0][1:0][SET_W-1:0] set_o,
@@ -125,6 +126,7 @@ module nfe_uoc_stream_part
       .stream(u_stream_if.producer),
       .count_o(count_o),
       .held_o(held_o),
+      .last_o(last_o),
       .valid_o(valid_o),
       .idx_o(idx_o),
       .set_o(set_o),
