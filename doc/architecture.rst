@@ -667,8 +667,9 @@ at most one per cycle, into a decision queue of four blocks, whose head
 when no older block is undecided. Otherwise it waits with its coverage result
 in a queue of four pending blocks. A block that can hit is decided only when
 every window it uses has been read, every line it uses is in its capture
-register or is captured in that cycle, and the stream stage has room for it. After
-a redirect or a taken block the first instruction is at the block start. After
+register or is captured in that cycle, and the stream stage has room for it.
+After a redirect or a taken block the first instruction is at the block start.
+After
 a streamed block it follows that block's last micro-op, which the chain's
 continuation mask gives, and ``dec_skip`` passes it to ``nfe_align``. After a
 decoded fall-through block the block misses unless the straddle report of that
@@ -706,9 +707,10 @@ micro-op positions, and writes the oldest to the queue, taking a second cycle
 for a block of more than eight micro-ops. A hit may reach the queue before
 ``nfe_align`` takes the block, since the queue admits blocks in FTQ order. Hits
 are numbered as they are decided, and a predecode correction keeps the hits
-that ``nfe_align`` has taken. Consecutive hits leave at one block per cycle
-whatever their windows and ways, because the lines of a hit are captured in
-the cycle in which the queue takes the hit before it. A hit waits behind older
+that ``nfe_align`` has taken. While the queue takes a block in every cycle,
+consecutive hits leave at one block per cycle whatever their windows and ways,
+because the lines of a hit are captured in the cycle in which the queue takes
+the hit before it. A hit waits behind older
 decoded blocks without stopping the decisions of the misses before it, but it
 holds its capture registers meanwhile. A later hit that needs another row of
 one of those macros keeps its line on the macro output until the register is
