@@ -669,8 +669,7 @@ in a queue of four pending blocks. A block that can hit is decided only when
 every window it uses has been read, every line it uses is in its capture
 register or is captured in that cycle, and the stream stage has room for it.
 After a redirect or a taken block the first instruction is at the block start.
-After
-a streamed block it follows that block's last micro-op, which the chain's
+After a streamed block it follows that block's last micro-op, which the chain's
 continuation mask gives, and ``dec_skip`` passes it to ``nfe_align``. After a
 decoded fall-through block the block misses unless the straddle report of that
 block says that its last instruction continues, in which case it is looked up
