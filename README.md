@@ -301,6 +301,7 @@ runs, none of which fails a test:
 | when the successor write buffer is full, its oldest write takes the bank and the lookup it meets gets no hint | costs at most the bubble that a replay would |
 | the micro-op cache misses by design on a straddling instruction whose tail lies beyond its own block's line, on a fall-through boundary between a LUI or AUIPC and its ADDI, and on a decoded block that arrives while the build buffer is still writing | lower hit rate |
 | the micro-op cache tags are about 33,000 flops (87 a line), and at `UOC_SETS` 64 half of each 64-row data macro is unused | area |
+| the micro-op cache flip monitor of the harness (`nfe_uoc_flip`) takes the last read of a data macro as the read that a hit streams from | a macro can now be read for another row while a captured line waits for its load, so a flip made in a captured line after its read and before that later read would be reported as streamed without detection, although the capture register holds the line from before the flip. No run has shown it |
 | every micro-op cache data macro has a capture register of 1,176 flops, 14,112 in all, and their parity results, rows and the capture bits of the undecided blocks take 204 more | area, for one hit per cycle whatever the windows and ways of consecutive blocks |
 | the I-cache data check bits are 8,192 flops, and a tag parity error clears one way per cycle | area, and a re-read per way on a multi-way error |
 | Spike turns an NA4 write into NAPOT at 4 KiB granularity, so no harness run shows the design an NA4 entry | the NA4-reads-as-OFF rule rests on the directed PMP bench |
