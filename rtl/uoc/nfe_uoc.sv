@@ -98,6 +98,7 @@ module nfe_uoc
   way_mask_t [1:0] rd_en;
   logic [1:0][DATA_ROW_W-1:0] rd_row;
   uoc_line_t [1:0][WAYS-1:0] rdata;
+  way_mask_t [1:0] capture;
   ftq_idx_t load_idx;
   vaddr_t load_start;
   logic load_taken;
@@ -108,6 +109,7 @@ module nfe_uoc
   logic [HIT_SEQ_W-1:0] align_seq;
   logic [STREAM_DEPTH_W:0] out_count;
   way_mask_t [1:0] out_held;
+  way_mask_t [1:0] out_last;
   logic [STREAM_DEPTH-1:0] out_valid;
   ftq_idx_t [STREAM_DEPTH-1:0] out_idx;
   logic [STREAM_DEPTH-1:0][1:0][SET_W-1:0] out_set;
@@ -145,6 +147,7 @@ module nfe_uoc
       .rd_en_o(rd_en),
       .rd_row_o(rd_row),
       .rdata_i(rdata),
+      .capture_o(capture),
       .load_o(load),
       .load_idx_o(load_idx),
       .load_start_o(load_start),
@@ -159,6 +162,7 @@ module nfe_uoc
       .out_count_i(out_count),
       .out_write_i(stream.valid),
       .out_held_i(out_held),
+      .out_last_i(out_last),
       .brec_push_o(brec_push),
       .brec_o(brec),
       .lock_valid_o(lock_valid),
@@ -186,9 +190,11 @@ module nfe_uoc
       .load_seq_i(load_seq),
       .align_seq_i(align_seq),
       .rdata_i(rdata),
+      .capture_i(capture),
       .stream(stream),
       .count_o(out_count),
       .held_o(out_held),
+      .last_o(out_last),
       .valid_o(out_valid),
       .idx_o(out_idx),
       .set_o(out_set),

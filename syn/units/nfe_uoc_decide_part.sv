@@ -82,6 +82,7 @@ module nfe_uoc_decide_part
     output logic [1:0][WAYS-1:0] rd_en_o,
     output logic [1:0][DATA_ROW_W-1:0] rd_row_o,
     input uoc_line_t [1:0][WAYS-1:0] rdata_i,
+    output logic [1:0][WAYS-1:0] capture_o,
 
     // registered hit decision for the stream stage
     output logic load_o,
@@ -100,6 +101,7 @@ module nfe_uoc_decide_part
     input logic [STREAM_DEPTH_W:0] out_count_i,
     input logic out_write_i,
     input logic [1:0][WAYS-1:0] out_held_i,
+    input logic [1:0][WAYS-1:0] out_last_i,
 
     // decoded block handed to the build buffer
     output logic brec_push_o,
@@ -193,6 +195,7 @@ module nfe_uoc_decide_part
       .rd_en_o(rd_en_o),
       .rd_row_o(rd_row_o),
       .rdata_i(rdata_i),
+      .capture_o(capture_o),
       .load_o(load_o),
       .load_idx_o(load_idx_o),
       .load_start_o(load_start_o),
@@ -207,6 +210,7 @@ module nfe_uoc_decide_part
       .out_count_i(out_count_i),
       .out_write_i(out_write_i),
       .out_held_i(out_held_i),
+      .out_last_i(out_last_i),
       .brec_push_o(brec_push_o),
       .brec_o(brec_o),
       .lock_valid_o(lock_valid_o),
