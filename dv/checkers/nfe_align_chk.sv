@@ -29,7 +29,13 @@ module nfe_align_chk
     input logic load_group_i,
     input ftq_idx_t group_idx_i,
     input logic lookup_valid_i,
-    input logic [2:0] pred_count_i
+    input logic [2:0] pred_count_i,
+    input logic bypass_i,
+    input logic [15:0] next_parcel_i,
+    input logic [15:0] blk_parcel_i,
+    input logic blk_fault_i,
+    input logic [OFF_W-1:0] blk_fault_off_i,
+    input logic [DECODE_W-1:0] group_v_i
 );
 
   localparam int unsigned SPAN_W = OFF_W + 2;
@@ -196,6 +202,35 @@ module nfe_align_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
       str_valid_i |-> str_ftq_idx_i == blk_ftq_idx_i);
 
+  // a straddler completed from the tag stage goes alone, with the first parcel that the next block
+  // brings, and that block has no fault on it
+  logic bypassed_q;
+  logic [15:0] bypassed_parcel_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_i || redirect_i) begin
+      bypassed_q <= 1'b0;
+    end else if (bypass_i) begin
+      bypassed_q <= 1'b1;
+    end else if (blk_valid_i) begin
+      bypassed_q <= 1'b0;
+    end
+    if (bypass_i) begin
+      bypassed_parcel_q <= next_parcel_i;
+    end
+  end
+
+  a_bypass_alone :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      bypass_i |-> load_group_i && dec_pop_i && !dec_hit_i && (group_v_i == DECODE_W'(1)) &&
+      (group_idx_i == blk_ftq_idx_i));
+  a_bypass_parcel :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      bypassed_q && blk_valid_i && !redirect_i |->
+      (blk_parcel_i == bypassed_parcel_q) && !(blk_fault_i && (blk_fault_off_i == '0)));
+  a_bypass_known :
+  assert property (@(posedge clk_i) disable iff (rst_i) bypass_i |-> !$isunknown(next_parcel_i));
+
   // the prediction queue follows the I-cache output queue
   a_pred_room :
   assert property (@(posedge clk_i) disable iff (rst_i)
@@ -232,5 +267,11 @@ bind nfe_align nfe_align_chk u_align_chk (
     .load_group_i(load_group),
     .group_idx_i(group_idx),
     .lookup_valid_i(lookup.valid),
-    .pred_count_i(pred_count_q)
+    .pred_count_i(pred_count_q),
+    .bypass_i(bypass),
+    .next_parcel_i(blk.next_parcel),
+    .blk_parcel_i(blk.data[15:0]),
+    .blk_fault_i(blk.fault),
+    .blk_fault_off_i(blk.fault_off),
+    .group_v_i(group_v)
 );

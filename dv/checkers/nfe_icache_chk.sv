@@ -2,7 +2,8 @@ module nfe_icache_chk
   import nfe_pkg::*;
 #(
     parameter int unsigned LINE_W = PA_W - 6,
-    parameter int unsigned INSTALL_HOLD = 4
+    parameter int unsigned INSTALL_HOLD = 4,
+    parameter int unsigned OUT_COUNT_W = 3
 ) (
     input logic clk_i,
     input logic rst_i,
@@ -58,6 +59,10 @@ module nfe_icache_chk
     input logic [1:0] f2_data_bad_i,
     input logic [1:0][IC_WAYS-1:0] f2_tag_error_i,
     input logic [1:0][IC_WAYS-1:0] f2_hits_i,
+    input logic next_valid_i,
+    input logic [15:0] next_parcel_i,
+    input logic [15:0] f2_first_parcel_i,
+    input logic [OUT_COUNT_W-1:0] out_count_i,
     input logic [1:0] miss_valid_i,
     input logic [1:0] miss_request_i,
     input logic [1:0] demand_alloc_i,
@@ -211,6 +216,12 @@ module nfe_icache_chk
     out_push_i && !f2_fault_i |-> f2_data_bad_i == '0 && f2_tag_error_i[0] == '0 &&
         (!f2_cross_i || f2_tag_error_i[1] == '0));
 
+  // the parcel given behind the head is the first parcel of a clean block pushed behind it
+  next_parcel_clean :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    next_valid_i |-> out_push_i && !f2_fault_i && (out_count_i == OUT_COUNT_W'(1)) &&
+        (next_parcel_i == f2_first_parcel_i));
+
   parity_drop_reported :
   assert property (@(posedge clk_i) disable iff (rst_i)
     drop_valid_i |-> inval_valid_i && !inval_all_i && inval_set_i == drop_set_i &&
@@ -324,7 +335,8 @@ module nfe_icache_chk
 endmodule
 
 bind nfe_icache nfe_icache_chk #(
-    .INSTALL_HOLD(INSTALL_HOLD)
+    .INSTALL_HOLD(INSTALL_HOLD),
+    .OUT_COUNT_W (OUT_CNT_W)
 ) u_icache_chk (
     .clk_i(clk_i),
     .rst_i(rst_i),
@@ -375,6 +387,10 @@ bind nfe_icache nfe_icache_chk #(
     .f2_data_bad_i(f2_result_data_bad[f2_cross]),
     .f2_tag_error_i(f2_result_tag_error[f2_cross]),
     .f2_hits_i(f2_hits),
+    .next_valid_i(blk.next_valid),
+    .next_parcel_i(blk.next_parcel),
+    .f2_first_parcel_i(f2_out.data[15:0]),
+    .out_count_i(out_count_q),
     .miss_valid_i(u_miss.miss_valid_q),
     .miss_request_i(u_miss.request),
     .demand_alloc_i(demand_alloc),

@@ -118,11 +118,14 @@ module nfe_align
   logic straddle_turn;
   logic straddle_fault;
   logic early;
+  logic bypass_turn;
+  logic bypass;
   logic own_turn;
   logic joined;
   logic [COUNT_W-1:0] lead;
   logic final_group;
   logic emit_block;
+  logic load_early;
   logic load_group;
   logic finish_block;
   logic [DECODE_W-1:0] group_v;
@@ -364,7 +367,15 @@ module nfe_align
 
   assign final_group = (deliver_count + lead <= base_q + GROUP);
   assign emit_block = (deliver_count > base_q) || !partial_capture;
-  assign load_group = early || (work && (straddle_turn || (!hit && emit_block)));
+  assign load_early = early || (work && (straddle_turn || (!hit && emit_block)));
+
+  // A block whose final group would hold nothing but its straddler completes it from the first
+  // parcel of the next block, which the I-cache gives from its tag stage when that block is a
+  // clean hit. The late next_valid only loads the valids and the straddle state, while the
+  // instruction register is written from the early turn.
+  assign bypass_turn = work && !hit && final_group && !straddle_turn && !emit_block && !pred_taken;
+  assign bypass = bypass_turn && blk.next_valid;
+  assign load_group = load_early || bypass;
   assign finish_block = work && own_turn && final_group;
   assign pop = work && (!own_turn || final_group);
 
@@ -446,6 +457,18 @@ module nfe_align
         end
       end
     end
+
+    // straddler completed from the tag stage
+    if (bypass_turn) begin
+      group_v[0] = 1'b1;
+      group_inst[0].pc = parcel_pc[end_off];
+      group_inst[0].bits = {blk.next_parcel, parcel[end_off]};
+      group_inst[0].ftq_idx = blk.ftq_idx;
+      group_inst[0].offset = end_off;
+      group_inst[0].last = 1'b1;
+      group_inst[0].pred_target = fall_through;
+      group_end = 1'b1;
+    end
   end
 
   // output register
@@ -471,7 +494,7 @@ module nfe_align
   end
 
   always_ff @(posedge clk_i) begin
-    if (out_free && load_group) begin
+    if (out_free && (load_early || bypass_turn)) begin
       out_inst_q <= group_inst;
     end
   end
@@ -512,8 +535,8 @@ module nfe_align
           tail_done_q <= 1'b0;
         end else if (final_group) begin
           base_q <= '0;
-          tail_done_q <= 1'b0;
-          part_valid_q <= partial_capture;
+          tail_done_q <= bypass;
+          part_valid_q <= partial_capture && !bypass;
           part_keep_q <= cut_taken;
           if (fix_term || cut_taken || tail_cut) begin
             fix_valid_q <= 1'b1;

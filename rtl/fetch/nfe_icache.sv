@@ -701,6 +701,25 @@ module nfe_icache
   assign blk.line_set = out_q[0].line_set;
   assign blk.line_way = out_q[0].line_way;
 
+  // The first parcel of the block in the tag stage goes to nfe_align while the head is the only
+  // block ahead of it, so that a straddler of the head completes in the cycle the head leaves.
+  // The parcel is selected per way before the hit. It counts only for a block that is a clean hit
+  // both as one line and as two, which keeps the final end off this path.
+  logic [15:0] next_parcel;
+
+  always_comb begin
+    next_parcel = '0;
+    for (int w = 0; w < IC_WAYS; w++) begin
+      if (f2_hits[0][w]) begin
+        next_parcel = next_parcel | read_data[w][f2_start_q[5]][{f2_start_q[4:1], 4'b0}+:16];
+      end
+    end
+  end
+
+  assign blk.next_valid = (out_count_q == OUT_CNT_W'(1)) && !flush &&
+      f2_result[0].done && !f2_result[0].fault && f2_result[1].done && !f2_result[1].fault;
+  assign blk.next_parcel = next_parcel;
+
   // prefetch
   nfe_icache_prefetch #(
       .LINE_W(LINE_W)

@@ -12,6 +12,9 @@ interface nfe_fetch_block_if;
   logic [PC_W-1:0] fault_tval;
   logic [1:0][IC_SET_W-1:0] line_set;
   logic [1:0][IC_WAY_W-1:0] line_way;
+  // first parcel of the block leaving the tag stage behind the head, without fault or parity error
+  logic next_valid;
+  logic [15:0] next_parcel;
 
   modport icache(
       output valid,
@@ -24,7 +27,9 @@ interface nfe_fetch_block_if;
       output fault_off,
       output fault_tval,
       output line_set,
-      output line_way
+      output line_way,
+      output next_valid,
+      output next_parcel
   );
 
   modport align(
@@ -38,6 +43,8 @@ interface nfe_fetch_block_if;
       input fault_off,
       input fault_tval,
       input line_set,
-      input line_way
+      input line_way,
+      input next_valid,
+      input next_parcel
   );
 endinterface

@@ -36,6 +36,8 @@ module nfe_align_part
     input logic [PC_W-1:0] blk_fault_tval_i,
     input logic [1:0][IC_SET_W-1:0] blk_line_set_i,
     input logic [1:0][IC_WAY_W-1:0] blk_line_way_i,
+    input logic blk_next_valid_i,
+    input logic [15:0] blk_next_parcel_i,
 
     // micro-op cache lookup
     input logic lookup_read_i,
@@ -129,6 +131,8 @@ module nfe_align_part
   assign u_blk_if.fault_tval = blk_fault_tval_i;
   assign u_blk_if.line_set = blk_line_set_i;
   assign u_blk_if.line_way = blk_line_way_i;
+  assign u_blk_if.next_valid = blk_next_valid_i;
+  assign u_blk_if.next_parcel = blk_next_parcel_i;
 
   // micro-op cache lookup
   assign u_lookup_if.read = lookup_read_i;

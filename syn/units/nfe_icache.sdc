@@ -22,3 +22,6 @@ set_output_delay -clock core_clk -max [expr {$clk_period - $arrival(context)}] [
 
 # tag stage outcome and line reports
 set_output_delay -clock core_clk -max [expr {$clk_period - $arrival(tag_stage)}] [get_ports {inval_* uoc_lookup_read_o uoc_lookup_valid_o uoc_lookup_pred_o* uoc_lookup_fault_o uoc_lookup_level_o* uoc_lookup_global_page_o uoc_lookup_line_cross_o uoc_lookup_line_set_o* uoc_lookup_line_way_o*}]
+
+# first parcel behind the head, for the straddler that nfe_align completes in the same cycle
+set_output_delay -clock core_clk -max [expr {$clk_period - $arrival(tag_stage)}] [get_ports {blk_next_valid_o blk_next_parcel_o*}]

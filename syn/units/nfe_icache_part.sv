@@ -97,6 +97,8 @@ module nfe_icache_part
     output logic [PC_W-1:0] blk_fault_tval_o,
     output logic [1:0][IC_SET_W-1:0] blk_line_set_o,
     output logic [1:0][IC_WAY_W-1:0] blk_line_way_o,
+    output logic blk_next_valid_o,
+    output logic [15:0] blk_next_parcel_o,
 
     // line invalidations
     output logic inval_valid_o,
@@ -227,6 +229,8 @@ module nfe_icache_part
   assign blk_fault_tval_o = u_blk_if.fault_tval;
   assign blk_line_set_o = u_blk_if.line_set;
   assign blk_line_way_o = u_blk_if.line_way;
+  assign blk_next_valid_o = u_blk_if.next_valid;
+  assign blk_next_parcel_o = u_blk_if.next_parcel;
 
   // line invalidations
   assign inval_valid_o = u_inval_if.valid;

@@ -677,6 +677,7 @@ module tb_nfe_decode_smoke
     decode_stopped = 0;
     pend_valid = 0;
     fix_pending = 0;
+    next_promised = 0;
   endfunction
 
   function automatic void restart(ftq_idx_t named);
@@ -696,6 +697,12 @@ module tb_nfe_decode_smoke
   block_t current;
   bit current_valid;
   logic [BLOCK_BITS-1:0] current_data;
+  // the next block's first parcel as the I-cache tag stage gives it, and a promise that the next
+  // block brings it without a fault once the current block was taken beside it
+  bit next_offer;
+  logic [15:0] next_offer_parcel;
+  bit next_promised;
+  int bypasses;
   int fix_delay;
   bit fix_seen;
 
@@ -710,6 +717,8 @@ module tb_nfe_decode_smoke
     blk.line_set = '0;
     blk.line_way = '0;
     blk.data = current_data;
+    blk.next_valid = current_valid && next_offer;
+    blk.next_parcel = next_offer_parcel;
   end
 
   // the block's own micro-ops at the end of the expected list, up to eight a write
@@ -749,6 +758,8 @@ module tb_nfe_decode_smoke
     b = predict(next_idx, next_start, real_path);
     current_hit = 0;
     decision_lag = (pick(100) < 20) ? 1 + pick(3) : 0;
+    if (next_promised) b.fault = 0;
+    next_promised = 0;
     staged.delete();
     if (real_path) begin
       int first_new;
@@ -888,16 +899,22 @@ module tb_nfe_decode_smoke
     reset_model();
   endtask
 
-  // cycles from the first showing of a block to the head presenting the straddler it completes,
-  // with the block's decision held back for lag cycles
-  task automatic straddle_latency(bit hit, int lag, output int latency);
+  // cycles from the take of the block on the last parcel of a page to the head presenting its
+  // first instruction, a straddler completed by the next block unless plain is set, with the next
+  // block's decision held back for lag cycles and its first parcel offered beside the first block
+  // when bypass is set
+  task automatic straddle_latency(bit hit, int lag, bit bypass, bit plain, output int latency);
     block_t first;
     block_t second;
     bit shown;
     bit taken;
+    int count;
+    int taken_at;
     longint unsigned page;
 
     latency = -1;
+    count = 0;
+    taken_at = 0;
     uop_ready = 1;
     stream_offer = 0;
     drive_stream();
@@ -917,7 +934,7 @@ module tb_nfe_decode_smoke
 
     // addi a0, a0, 1 on the last parcel of a page, then a page of c.nop
     page = (REGION + 64'h1000) >> 1;
-    memory[page-1] = 16'h0513;
+    memory[page-1] = plain ? 16'h0001 : 16'h0513;
     memory[page] = 16'h0015;
     for (int p = 1; p < BLOCK_PARCELS; p++) memory[page+p] = 16'h0001;
 
@@ -932,8 +949,10 @@ module tb_nfe_decode_smoke
     second.end_off = OFF_W'(BLOCK_PARCELS - 1);
     second.target = second.start + vaddr_t'(2 * BLOCK_PARCELS);
 
-    for (int index = 0; index < 2; index++) begin
+    shown = 0;
+    for (int index = 0; index < 2 && !shown; index++) begin
       block_t b;
+      bit left;
 
       b = (index == 0) ? first : second;
       pred_table[b.idx] = '0;
@@ -942,22 +961,28 @@ module tb_nfe_decode_smoke
       current = b;
       current_hit = (index == 1) && hit;
       decision_lag = (index == 1) ? lag : 0;
+      next_offer = (index == 0) && bypass;
+      next_offer_parcel = read_parcel(second.start);
       for (int p = 0; p < BLOCK_PARCELS; p++) begin
         current_data[16*p+:16] = read_parcel(b.start + vaddr_t'(2 * p));
       end
       current_valid = 1;
       fresh = 1;
-      shown = 0;
-      for (int cycle = 0; cycle < 40 && !shown; cycle++) begin
+      left = 0;
+      for (int cycle = 0; cycle < 40 && !shown && !left; cycle++) begin
         #3;
-        if (index == 1 && uop_valid[0] && uop[0].pc == first.start) begin
-          latency = cycle;
+        if (uop_valid[0] && uop[0].pc == first.start) begin
+          latency = count - taken_at;
           shown   = 1;
         end
         taken = current_valid && blk.ready;
-        if (index == 0 && taken) shown = 1;
+        if (index == 0 && taken) begin
+          taken_at = count;
+          left = 1;
+        end
         @(posedge clk);
         #1;
+        count++;
         fresh = 0;
         if (taken) current_valid = 0;
         if (decision_lag > 0) decision_lag--;
@@ -966,6 +991,7 @@ module tb_nfe_decode_smoke
     current_valid = 0;
     current_hit   = 0;
     decision_lag  = 0;
+    next_offer    = 0;
     if (latency < 0) begin
       errors++;
       $display("%0t ERROR straddler of %h never presented (hit %b, lag %0d)", $time, first.start,
@@ -983,6 +1009,9 @@ module tb_nfe_decode_smoke
     int latency_ref;
     int latency_miss;
     int latency_hit;
+    int latency_bypass;
+    int latency_plain;
+    int latency_bypass_hit;
 
     trace = $test$plusargs("trace");
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = READY_PCT;
@@ -1003,6 +1032,9 @@ module tb_nfe_decode_smoke
     straddles = 0;
     full_cycles = 0;
     fed_blocks = 0;
+    next_offer = 0;
+    next_offer_parcel = '0;
+    bypasses = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = SEED;
     void'($urandom(seed));
     reset_model();
@@ -1061,6 +1093,7 @@ module tb_nfe_decode_smoke
         restart(named);
       end else if (do_fix) begin
         current_valid = 0;
+        next_promised = 0;
         fix_pending = 0;
         fix_seen = 0;
         next_idx = idx_next(fix_expect.ftq_idx);
@@ -1071,7 +1104,11 @@ module tb_nfe_decode_smoke
       end
 
       // drive this cycle
-      if (!current_valid && fed_blocks < BLOCKS && pick(100) < 85) next_block();
+      // a block whose first parcel was taken follows in the next cycle, as from the I-cache
+      if (!current_valid && fed_blocks < BLOCKS && (next_promised || pick(100) < 85)) next_block();
+      next_offer = current_valid && (fed_blocks < BLOCKS) && !next_start[VA_W-1] &&
+          (pick(100) < 50);
+      next_offer_parcel = next_offer ? read_parcel(next_start) : '0;
       uop_ready = (pick(100) < ready_pct);
       uoc_offer = (pick(100) < 20);
       stream_offer = (stream_q.size() > 0) && (pick(100) < 85);
@@ -1090,6 +1127,8 @@ module tb_nfe_decode_smoke
 
       // sample
       take = current_valid && blk.ready;
+      if (take && next_offer) next_promised = 1;
+      if (u_align.bypass) bypasses++;
       if (uoc_wr.valid) void'(stream_q.pop_front());
       if (ev_full) full_cycles++;
       if (trace) begin
@@ -1208,9 +1247,9 @@ module tb_nfe_decode_smoke
     check_reset_quiet();
 
     // the straddler does not wait for the decision of the block that completes it
-    straddle_latency(0, 0, latency_ref);
-    straddle_latency(0, 2, latency_miss);
-    straddle_latency(1, 2, latency_hit);
+    straddle_latency(0, 0, 0, 0, latency_ref);
+    straddle_latency(0, 2, 0, 0, latency_miss);
+    straddle_latency(1, 2, 0, 0, latency_hit);
     $display(
         "straddler latency %0d cycles, %0d and %0d with the decision of a miss and a hit 2 cycles late",
         latency_ref, latency_miss, latency_hit);
@@ -1219,10 +1258,23 @@ module tb_nfe_decode_smoke
       $display("ERROR straddler waited for the decision of the block that completes it");
     end
 
+    // with the next block's first parcel from the tag stage the straddler reaches the head as a
+    // 16-bit instruction in its place does
+    straddle_latency(0, 0, 0, 1, latency_plain);
+    straddle_latency(0, 2, 1, 0, latency_bypass);
+    straddle_latency(1, 2, 1, 0, latency_bypass_hit);
     $display(
-        "blocks %0d hits %0d (%0d completing a straddle) uops %0d fused %0d faults %0d corrections %0d flushes %0d straddles %0d full %0d",
+        "straddler latency %0d and %0d cycles with the first parcel of a miss and a hit offered, %0d for a 16-bit instruction",
+        latency_bypass, latency_bypass_hit, latency_plain);
+    if (latency_bypass != latency_plain || latency_bypass_hit != latency_plain) begin
+      errors++;
+      $display("ERROR straddler did not leave with its own block");
+    end
+
+    $display(
+        "blocks %0d hits %0d (%0d completing a straddle) uops %0d fused %0d faults %0d corrections %0d flushes %0d straddles %0d full %0d straddlers from the tag stage %0d",
         fed_blocks, hits, hit_straddles, observed, fused_seen, faults_seen, fixes_seen, flushes,
-        straddles, full_cycles);
+        straddles, full_cycles, bypasses);
     if (errors == 0) $display("PASS decode smoke seed %0d", seed);
     else $display("FAIL decode smoke seed %0d: %0d errors", seed, errors);
     $finish;
