@@ -425,6 +425,18 @@ the next block's 41-bit start wraps at 2^40. ``nfe_top`` presents the trap value
 as the PC only for the fault of a redirect target beyond 41 bits, whose trap
 value agrees with its PC in bits 40 to 0.
 
+A straddler that would be the only instruction of its block's last group,
+such as a 32-bit instruction on the last parcel of a page, need not wait for
+the next block. While that block is in the I-cache tag stage behind the head
+of the output queue, the I-cache gives its first parcel to ``nfe_align``
+(``next_valid`` and ``next_parcel`` of ``nfe_fetch_block_if``). ``next_valid``
+is asserted only for a block that is a hit without fault, tag parity error or
+data parity error, whether or not it crosses into its second line. In that
+case the straddler leaves alone with its own block, and the next block follows
+with its first parcel as a tail. A miss, a fault or a parity error on the next
+block leaves the straddler to be completed, or turned into a fault micro-op,
+from that block once it reaches ``nfe_align``, as above.
+
 ``nfe_align`` removes a block only together with the micro-op cache decision of
 the same FTQ index, both in one cycle, and before that decision it reads only
 the block's first parcel, for the straddler. A hit block leaves in one
@@ -974,8 +986,6 @@ hit, align on a miss
 queue head on a hit                                   5
 decode                                                5 and 6
 queue head on a miss                                  7
-queue head on a miss whose first instruction takes    8
-its second parcel from the next page's block
 ===================================================== ===============================================
 
 These cycles hold with the block's lines in the I-cache and its translation in
@@ -1040,6 +1050,11 @@ check to ``inval`` and ``uoc_lookup``    ``nfe_icache`` 350                     
 ITLB answer through the tag compare and  ``nfe_itlb`` 1,000,        ``nfe_uoc`` 550            as for the final end
 parity check to the parity drop report   ``nfe_icache`` 950
 (``inval``) and ``uoc_lookup``
+ITLB answer through the tag compare,     ``nfe_itlb`` 1,000,        ``nfe_align`` 550 to the   a straddler alone in its block's last
+parity check and way select to the       ``nfe_icache`` 950         output register and the    group leaves with that block, a cycle
+next block's first parcel                                           straddle state             before the next block reaches
+(``blk.next_valid``,                                                                           ``nfe_align``
+``blk.next_parcel``)
 fill install through the presence check  ``nfe_icache`` 1,950       ``nfe_uoc`` 550            a replaced line is reported in the cycle
 and the victim choice to the replacement                                                       of its install, as inclusion requires
 report (``inval``)

@@ -147,7 +147,7 @@ point.
 | prediction bubbles per taken block predicted by the main BTB only, direction from TAGE or not | at most 1 | 1.0 (max 1) on every run | same |
 | successor-table hits | result only | 15,206 (bb4_128), 18,474 (bb4_576), 6,617 (succ_chain) | the kernel lines above and `--elf obj/cases/succ_chain.elf --seed 1 --ready 100` |
 | redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 699 of calltree, all 533, 467, 139, 105, 85, 95 and 417 of the seven random lines with `--expect-hit-latency 5`, all 392 of the seed 41 line, all 599 of `redirect_meets_training`). `uoc_hit_itlb_walk` counts 225 hit redirects apart, whose first block waited for a walk (up to 23 cycles) | bb4_128_mispredict line above, calltree, the random lines with `--expect-hit-latency 5`, `--elf obj/cases/uoc_hit_itlb_walk.elf --seed 1 --expect-hit-latency 5`, `--elf obj/cases/redirect_meets_training.elf --seed 1 --ready 100 --expect-hit-latency 5` |
-| redirect to first micro-op, I-cache and decoder, with the block's lines in the I-cache and its translation in the ITLB | 8 cycles | 10 on page-straddling targets: all 245 counted redirects to the function of `decode_redirect_page_end` whose first instruction is a 32-bit instruction on the last parcel of a page, all 245 of `decode_redirect_page_end_sv39` (the same targets in S mode on 4 KiB pages) and 1 of the 194 of random seed 7; 9 on 2 of the 366 of random seed 5. 8 on every other counted redirect: the decoded mid-page control of both cases, all 17 of calltree, 1 of bb4_128_mispredict, 7 of `uoc_hit_itlb_walk`, 604 of `redirect_meets_training` and all 474, 230, 102, 105, 112 and 540 of the other random lines. The 16-bit page-end control and the other mid-page function were streamed. Redirects whose block's lines were read or whose pages were walked are counted apart | `--elf obj/cases/decode_redirect_page_end.elf --seed 1 --expect-hit-latency 5 --expect-decode-latency 8`, `decode_redirect_page_end_sv39` likewise, calltree and the lines with `--expect-hit-latency 5`, each with `--expect-decode-latency 8` (`make test`) |
+| redirect to first micro-op, I-cache and decoder, with the block's lines in the I-cache and its translation in the ITLB | 8 cycles | 8 on every counted redirect: all 489 of `decode_redirect_page_end` and all 494 of `decode_redirect_page_end_sv39` (the same targets in S mode on 4 KiB pages), among them those to the function whose first instruction is a 32-bit instruction on the last parcel of a page, which took 9 before the straddler was completed from the I-cache tag stage, and all 17 of calltree, 366 of random seed 5, 198 of random seed 7, 1 of bb4_128_mispredict, 7 of `uoc_hit_itlb_walk`, 604 of `redirect_meets_training` and all 478, 232, 99, 105, 111 and 537 of the other random lines. The 16-bit page-end control and the other mid-page function were streamed. Redirects whose block's lines were read or whose pages were walked are counted apart | `--elf obj/cases/decode_redirect_page_end.elf --seed 1 --expect-hit-latency 5 --expect-decode-latency 8`, `decode_redirect_page_end_sv39` likewise, calltree and the lines with `--expect-hit-latency 5`, each with `--expect-decode-latency 8` (`make test`) |
 | micro-op cache hit rate, footprint half the capacity, with the lines it needs when every window is packed six micro-ops to a line | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass, 289 lines); 93.41% and 91.92% with random entry offsets and 8- and 4-instruction blocks (325 lines with three sets over six, and 397 lines, more than the cache has); 38.10% on a straight loop of 32-bit instructions with its head at byte 4 of a window (289 lines); 97.45% on RVC-dense windows with fused pairs (266 lines) | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf`, `obj/cases/uoc_half_straight_head4.elf`, `obj/cases/uoc_half_rvc_fused.elf` likewise |
 | micro-ops per cycle, RVC-dense straight loop in which every block completes a 32-bit instruction begun on parcel 15 of the block before | result only | 3.904, against 3.528 while `nfe_align` completed such an instruction only together with the next block's decision, 4.290 before the micro-op cache decision was registered and 3.770 while such an instruction took a decode group of its own. Sustained delivery 4.127 (3.702, 4.570 and 3.975). The micro-op cache streamed 34.03% of the blocks in all four. A hit that waits behind decoded blocks now keeps the data macros it was read from, so a later hit that needs another row of them waits, and `nfe_align` waits behind it | `--elf obj/cases/decode_straddle_groups.elf --seed 1 --ready 100` |
 | branch MPKI, calltree | result only | 22.5 (39.7 with the bimodal base alone, measured before this release) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
@@ -167,7 +167,9 @@ macros per unit. The whole-design figures below are from `make synth` at the
 start of this release's work and at its end. The unit figures are the worst
 setup slack of each unit synthesized alone (`make synth UNIT=<module>`) at the
 start of this release's work and now. The figures now were all taken on the
-same tree, with the default budgets of `syn/unit.sdc` (40% of the cycle in the
+same tree, except those of `nfe_icache` and `nfe_align`, which were taken again
+after the I-cache began to give `nfe_align` the first parcel of the block in
+its tag stage, with the default budgets of `syn/unit.sdc` (40% of the cycle in the
 driving unit, 60% in the receiving one) and the exception arrival times of
 `syn/units/boundary.sdc`, which hold the driver and every named receiver of
 an exception signal to the same time. The figures before were taken with unit
@@ -184,12 +186,12 @@ exception port as well.
 | `nfe_uoc_stream` | | | -768.8 / -941.4 | 229,370 | `load_start_i` of the registered hit straight to the queue write `stream_uop_o` (input to output) |
 | `nfe_uoc_build` | | | -4,223.9 / -4,273.2 | 145,979 | tags of the target set through the write phase to the metadata write (input to output); -1,916.5 register to register |
 | `nfe_uoc_tags` | | | -559.4 / -1,509.4 | 338,183 | I-cache report `inval_way_i` to the launch-cycle kill `lk_kill_o` (input to output) |
-| `nfe_icache` | 318,848 / 254,364 | 31,048 / 31,048 | -924.6 / -84.3 | 257,245 | final end (`ftq_rd_pred_i`) through the line-crossing check to the line report `inval_set_o` (input to output) |
+| `nfe_icache` | 318,848 / 254,364 | 31,048 / 31,048 | -924.6 / -166.0 | 261,911 | final end (`ftq_rd_pred_i`) through the line-crossing check to `uoc_lookup_valid_o` (input to output) |
 | `nfe_uopq` | 352,036 / 130,004 | 17,305 / 17,309 | -643.1 / -532.4 | 129,773 | `dec_uop_v_i` to `ev_full_o`, and the redirect to `uop_valid_o` (input to output) |
 | `nfe_ftq` | 242,179 / 241,470 | 24,515 / 24,515 | -553.2 / -487.3 | 243,171 | read ports, from the index to `rd_icache_start_o` and `rd_align_start_o` (input to output) |
 | `nfe_bpu` | 141,295 / 141,536 | 19,389 / 19,389 | -728.1 / -670.5 | 142,423 | BTB macro through the s1 override and the return-stack push to `s0_snap` |
 | `nfe_decode` | 85,779 / 91,314 | 5,075 / 6,272 | -467.1 / -466.7 | 93,042 | second stage (fusion, packing, carry merge) to `uop` |
-| `nfe_align` | 50,224 / 51,686 | 1,581 / 1,581 | -2,115.9 / -2,094.3 | 50,663 | block and decision inputs to the pop and the straddle report (input to output) |
+| `nfe_align` | 50,224 / 51,686 | 1,581 / 1,581 | -2,115.9 / -2,080.6 | 51,977 | block and decision inputs to the pop and the straddle report (input to output) |
 | `nfe_itlb` | 30,165 / 30,129 | 3,652 / 3,638 | -422.4 / +145.0 | 30,031 | `fetch_port.ppn` register through the PMP check to `fetch_port_cause_o` |
 | `nfe_ctrl` | 9,696 / 9,700 | 1,370 / 1,370 | -31.0 / -9.3 | 9,686 | redirect register to `redirect_ftq_idx_o`, which the FTQ takes at 100 ps |
 | decode skid, then decode-side queue register | 16,414 / 9,423 | 2,896 / 2,900 | | | |
@@ -269,10 +271,9 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | micro-op cache hit rate 38.10% on `uoc_half_straight_head4` (`--elf obj/cases/uoc_half_straight_head4.elf --seed 1 --ready 100 --expect-hit-rate 95`, target 95%; the loop needs 289 lines) | every block of the loop falls through to the next, and a fall-through block after a decoded block that does not straddle into it is decoded too, so one miss takes the rest of a pass to the decoder. Looking such a block up at its start, once the straddle report of the decoded block is known, raised the figure to 90.02%, but failed the random run of seed 3 of `tb-uoc` at 64 and 16 sets: at cycle 136 block 35 at 0x2000 hit after the decoded block 34 and streamed the micro-ops of a window built at cycle 88 (0x688c0b03 at 0x2000) where the bench's model expects 0x7d41, with no fence, context change or I-cache report of that line between. Not analysed further, so the rule was not changed. In the 90.02% run the same nine blocks, all in sets 2 to 18 that hold three of the loop's windows of two lines, missed in every pass until cycle 8,500, because the fill of their window's last line did not take place and the append took a third way. Listed as a failing run |
 | sustained delivery of 3.57 micro-ops per cycle on the 576-block loop of 4-instruction blocks and 4.61 on 128 blocks of 8 with gaps, two loops that do not fit the micro-op cache (targets 3.7 and 5.4) | the loops need 577 lines and 257 lines in 32 sets, of which at most 67% and 75% can stay resident, and the micro-op cache streamed 52% and 73% of their blocks. The figures were 63% and 71% (3.55 and 5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5. That search probably kept more of an overfilled set resident, which has not been analysed |
 | sustained delivery below the target on taken-branch loops that fit the micro-op cache, with no block of the measured window decoded: 3.99 to 4.00 micro-ops per cycle on 8 and 20 blocks of 8 instructions 64 bytes apart and on 8-instruction blocks 32 bytes apart from byte 4 of a window (target 5.4); 2.13 and 2.05 on 8 and 20 blocks of 4 instructions 64 bytes apart, 2.00 on blocks of 4 instructions 96 bytes apart from byte 20; 3.00, 3.16 and 3.17 on 3, 15 and 31 window-aligned blocks of 4 instructions 32 bytes apart that each end in a taken BEQ, and 3.00 and 3.18 on 3 and 31 such blocks that end in a JAL with a BNEZ back edge (target 3.7). The 13 `uoc_fit_*` lines of `top_runs.txt` are listed as failing runs | the micro-op cache writes one block to the queue every second cycle where the blocks leave gaps or start inside a window (27,462 queue writes in 50,233 cycles on 8 blocks of 8 at a 64-byte stride, 49,974 in 89,611 on 8 blocks of 4) and about three blocks in four cycles on the window-aligned blocks with conditional ends (50,012 in 65,237 on 3 blocks), while the micro-BTB predicts every taken block of the loops without a bubble and the FTQ is full in 19% to 47% of the cycles. The 16-block loop of `sw/bb8.elf`, window-aligned blocks 32 bytes apart, is written at one block a cycle (5.99). Not analysed further from the ports |
-| a redirect to a 32-bit instruction on the last parcel of a page reaches the queue head through the I-cache and decoder in 10 cycles (target 8), with both lines filled long before. All 245 such redirects of `decode_redirect_page_end` take 10, and so do all 245 of `decode_redirect_page_end_sv39` in S mode with both pages in the ITLB, an interrupt of random seed 7 at cycle 8,041 to 0x80006ffe takes 10, and two mispredicts of random seed 5 at cycles 4,055 and 4,211 to 0x80004ffe take 9. The four lines with `--expect-decode-latency 8` that show it are listed as failing runs | the block's s0 write is seen 2 cycles and its decision 4 cycles after the redirect, and its one micro-op reaches the head 6 cycles after the decision. The instruction takes its second parcel from the next block, on the next page. Not analysed further from the ports |
 | the whole design misses 400 MHz at the slow corner by 4,007.2 ps before placement, with 1,764,053 cells against a budget of 1.2 million (`make synth`) | the chain from the micro-op cache decision through `nfe_align` back into the decision stage is cut: the decision is registered before `nfe_align` reads it, the tag compare runs in the I-cache launch cycle, the coverage test is computed for all 16 ends, the stream stage selects from the held macro outputs, and the queue admits by credit from its own registers. What is left: the build's write phase searches the tags of its set, chooses append, skip and victim and assembles the line and its metadata in one cycle (-4,007.2 ps, and -4,273.2 ps alone); the decision stage, the stream stage and `nfe_align` still have paths from an input port to an output port (the launch start through the tag compare to the data macro read enables, the registered hit to the queue write, and the block and decision inputs to align's pop); the fetch replay is not built (see below); every unit but `nfe_itlb` misses alone (see the lines below). `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. The last run took 33 minutes beside other builds |
 | `nfe_ctrl` alone misses 400 MHz at the slow corner by 9.3 ps (`make synth UNIT=nfe_ctrl`, worst path from the redirect register `redirect.ftq_idx` to `redirect_ftq_idx_o`) | the FTQ's repair read takes the index at 100 ps, and the register reaches the port in 109.3 ps. `redirect_valid_o` and `redirect_cause_o` meet their 200 ps with 95.1 ps to spare |
-| `nfe_icache` alone misses 400 MHz at the slow corner by 84.3 ps (`make synth UNIT=nfe_icache`, worst path from the final end `ftq_rd_pred_i` to `inval_set_o`) | the final end arrives at 1,600 ps and leaves the I-cache 350 ps for the line-crossing check, the drop set and the lookup fields. `uoc_lookup_valid_o`, `uoc_lookup_line_set_o`, `uoc_lookup_fault_o` and `uoc_lookup_line_way_o` miss on the same path by 78.5, 46.1, 29.8 and 17.2 ps. Every other exception port passes, the closest being `ftq_pf_take_o` (+31.8 ps) and `uoc_lookup_read_start_o` (+37.6 ps) |
+| `nfe_icache` alone misses 400 MHz at the slow corner by 166.0 ps (`make synth UNIT=nfe_icache`, worst path from the final end `ftq_rd_pred_i` to `uoc_lookup_valid_o`) | the final end arrives at 1,600 ps and leaves the I-cache 350 ps for the line-crossing check, the drop set and the lookup fields. `inval_set_o`, `inval_valid_o`, `inval_way_o`, `uoc_lookup_line_way_o` and `uoc_lookup_line_set_o` miss on the same path by 99.2, 96.3, 55.3, 30.7 and 19.5 ps, and `uoc_lookup_fault_o` passes (+1.4 ps). On the same tree before the I-cache gave `nfe_align` the first parcel of the block in its tag stage, the unit missed by 84.3 ps (`inval_set_o`, and `uoc_lookup_valid_o` by 78.5 ps). The logic of the path did not change, but its mapping did: the line-crossing check reaches the selected outcome 84.8 ps later, through cells of higher fanout. A variant with the parcel select in a submodule of its own missed by 157.3 ps (`uoc_lookup_valid_o` through four buffers), which was not kept. The new outputs `blk_next_valid_o` and `blk_next_parcel_o` pass at their 1,950 ps (+170.9 and +206.1 ps), and `ftq_pf_take_o` passes by 31.8 ps |
 | `nfe_ftq` alone misses 400 MHz at the slow corner by 487.3 ps (`make synth UNIT=nfe_ftq`, worst path from `rd_align_idx_i` to `rd_align_start_o`) | the read ports return an entry for an index given in the same cycle (see the line on the read ports below), and the s1 rewrite reaches `rd_align_pred_o` from `bpu_s1_pred_i` within the same cycle (-123.4 ps). Every exception port passes, the closest being `fetch_pf_start_o` (+5.1 ps) |
 | `nfe_bpu` alone misses 400 MHz at the slow corner by 670.5 ps (`make synth UNIT=nfe_bpu`, worst path from the BTB macro through `u_ras_ind` to `ftq_s0_snap_o`) | the return-stack snapshot of the s0 block takes the push or pop of the s1 block, so `s0_snap` waits on the BTB macro and the s1 override. The same macro output reaches `ftq_s1_pred_o` 439.1 ps late for its 1,000 ps and `ftq_s0_wr_o` 182.3 ps late for its 1,500 ps, and `ftq_s0_pred_o` leaves the successor-hint register `u_succ.buf_hit_q` 244.4 ps late for the 800 ps that the prefetch take leaves it |
 | `nfe_decode` alone misses 400 MHz at the slow corner by 466.7 ps (`make synth UNIT=nfe_decode`, worst path from the lane register to `uop_uop_o`) | the second stage (fusion, packing and the merge with the carry register) reaches `uop` about 470 ps after its 1,000 ps |
@@ -280,7 +281,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | `nfe_uoc_decide` alone misses 400 MHz at the slow corner by 1,459.9 ps (`make synth UNIT=nfe_uoc_decide`, worst path from `lookup_asid_i` to `data_busy_o`) | the tag match of the launch cycle takes the context (`lookup_asid_i`, `lookup_translated_i`, at 1,350 ps), `lookup_read_i` (1,950 ps) and `lookup_read_start_i` (800 ps) with the tags of `lk_tag_i` and drives the data macro read enables `rd_en_o` and `data_busy_o` in the same cycle, an input-to-output path (-1,459.9, -1,285.7, -1,249.5 and -955.8 ps). The tag-stage fields reach the decision queue register late as well: `lookup_pred_i` by 440.9 ps, `inval_set_i` by 228.1 ps, `lookup_line_way_i` by 149.3 ps and `lookup_line_cross_i` by 108.6 ps |
 | `nfe_uoc_stream` alone misses 400 MHz at the slow corner by 941.4 ps (`make synth UNIT=nfe_uoc_stream`, worst path from `load_start_i` to `stream_uop_o`) | the hit decided in the cycle before and the held macro outputs are selected into the queue write in one cycle, so `load_start_i` reaches `stream_uop_o` through the stage, an input-to-output path, and the read register `rd_q` reaches it 119.3 ps late. The credit compare passes (`stream_valid_o` +79.2 ps) |
 | `nfe_uoc_tags` alone misses 400 MHz at the slow corner by 1,509.4 ps (`make synth UNIT=nfe_uoc_tags`, worst path from `inval_way_i` to `lk_kill_o`) | the I-cache report of the tag stage (1,950 ps) reaches the kill bits of the launch-cycle lookup in the same cycle, an input-to-output path. `lk_set_i` to `lk_kill_o` and `lk_tag_o` (-488.7 ps) and `clr_valid_i` to `lk_kill_o` (-502.9 ps) are input to output under the default budgets between the parts of `nfe_uoc`. `lk_read_i` passes at its 1,950 ps (+500.0 ps) |
-| `nfe_align` alone misses 400 MHz at the slow corner by 2,094.3 ps (`make synth UNIT=nfe_align`, worst path from `blk_data_i` to `uoc_dec_pop_o`) | the block and decision inputs reach the pop, the ready (`blk_ready_o`, -2,072.2 ps) and the straddle report in the same cycle, and `lookup_ftq_idx_i` is passed on to `ftq_rd_idx_o` (-21.4 ps), all input to output. `lookup_valid_i` passes at its 1,950 ps (+199.1 ps) |
+| `nfe_align` alone misses 400 MHz at the slow corner by 2,080.6 ps (`make synth UNIT=nfe_align`, worst path from `blk_start_i` to `uoc_dec_pop_o`) | the block and decision inputs reach the pop, the ready (`blk_ready_o`, -2,053.6 ps) and the straddle report in the same cycle, and `lookup_ftq_idx_i` is passed on to `ftq_rd_idx_o` (-21.4 ps), all input to output. `lookup_valid_i` passes at its 1,950 ps (+261.0 ps), and so do `blk_next_valid_i` and `blk_next_parcel_i` from the I-cache tag stage (+303.2 and +464.3 ps) |
 | the micro-op cache build alone misses 400 MHz at the slow corner (`make synth UNIT=nfe_uoc_build`: worst slack -4,273.2 ps from `bc_tag_i` to `wr_meta_o`, register to output -3,489.9 ps, register to register -1,916.5 ps, -2,699.0 ps from the I-cache report `inval_set_i` at its 1,950 ps, 145,979 cells) | the write phase searches the tags of its set, decides append, skip and victim and assembles the line, its tag and its metadata row in one cycle, and `lock_ways_i`, `data_busy_i`, the I-cache report and the redirect gate the line write, clears, ageing and fill read in that cycle. The decoder groups, the block records and the macro outputs now reach registers only, with 860 ps or more of slack at the unit's input budget. Splitting the write phase needs a registered search and a registered line, with a check of the tags and locks that change between them, which has not been done |
 | the fetch replay on a micro-op cache data parity error is not built | a data parity error is still found beside the coverage test, over every stored micro-op of the lines a block uses, and turns the block into a miss that invalidates its window, so the parity check has not moved into the stream stage. The replay's priority against redirects, its directed cases (a replay meeting a back-end redirect in the same cycle and in the next), the `--parity-flips` run on streamed data that would exercise it, and the assertion that no micro-op of a block with a parity error reaches the queue are not written. Review findings R24 and R25 wait for it |
 | the rewritten micro-op cache decision and stream stages and the handshake of `nfe_align` have no mutant rows of their own | rows 34, 36, 42, 133 and 135 to 142 left the table with their lines, and no draw has been made over the new lines |
@@ -290,7 +291,6 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | mutant rows 143, 145, 148 and 150 of the ITLB and the I-cache tag stage survive | row 148 removes the page-end term of the line-crossing check, which no block needs because none crosses a page. Rows 143 and 145 let a walk fault record clear early or a lookup beside an install start a walk, which only adds walks. Row 150 drops the wrong set on a data parity error in the second line of a crossing block, which no run produces; see the notes of the rows |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
-| a redirect to a 32-bit instruction on the last parcel of a page reaches the queue head in 9 cycles through the I-cache and decoder (target 8), in M mode with both lines in the I-cache, on a program outside the suite whose indirect calls mispredict to two functions starting at a page end minus 2 (192 of 192 warm redirects, 10 before this release) | the target's block holds one parcel, so s0 writes it and the block of the next page in consecutive cycles, and the second block reaches `nfe_align` one cycle after the first. The straddler needs that block's first parcel, so `nfe_align` loads it five cycles after the one with `redirect_valid_i` high instead of four, and it reaches the head one cycle after an ordinary decoded target. `nfe_align` no longer waits for the second block's decision, which for a hit waits for the straddle report. Meeting 8 would need the first parcel of the next page in the cycle of the first block, which the one-block-per-cycle I-cache does not give |
 
 Weaknesses found by the unit designers, the verifiers, the reviews and the
 runs, none of which fails a test:
