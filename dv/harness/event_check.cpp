@@ -18,6 +18,7 @@ constexpr uint64_t kMissSlack = 3;
 // a complete line waits up to four cycles for its install after a redirect, one more after a second
 // redirect in that time
 constexpr uint64_t kInstallHold = 5;
+constexpr uint64_t kHoldCycles = 4;
 constexpr size_t kTraceCycles = 256;
 constexpr uint64_t kVpnMask = (1ull << 27) - 1;
 constexpr size_t kFtqMaxDepth = 64;
@@ -81,6 +82,12 @@ struct Window {
   bool closed;
   // line address of a read, VPN of a walk
   uint64_t key = 0;
+};
+
+// a read from its acceptance on AXI to its last beat
+struct Fill {
+  uint64_t accepted = 0;
+  bool error = false;
 };
 
 struct Mapping {
@@ -193,6 +200,8 @@ struct State {
   // fills and walks for the I-cache and ITLB bounds
   std::vector<Window> reads, walks;
   std::map<unsigned, size_t> read_by_id;
+  std::map<unsigned, Fill> fill_by_id;
+  std::vector<uint64_t> completed, fence_cycles;
   bool ar_waiting = false;
   uint64_t ar_since = 0;
   bool walk_open = false;
@@ -660,6 +669,7 @@ void events_reset(uint64_t cycle) {
       window.closed = true;
     }
   state.read_by_id.clear();
+  state.fill_by_id.clear();
   state.ar_waiting = false;
   state.walk_open = false;
   state.path_of.clear();
@@ -681,6 +691,20 @@ void events_reset(uint64_t cycle) {
 void events_observe(const Ports &ports, uint64_t cycle) {
   const Sample s = state.sample;
   bool any = ports.uop_valid[0];
+
+  // lines that will be installed, in the cycles of their last beats
+  if (ports.redirect_valid && ports.redirect_cause == RD_FENCE_I) state.fence_cycles.push_back(cycle);
+  if (ports.rvalid && ports.rready) {
+    auto found = state.fill_by_id.find(ports.rid);
+    if (found != state.fill_by_id.end()) {
+      Fill &fill = found->second;
+      fill.error |= ports.rresp != 0;
+      bool discarded = !state.fence_cycles.empty() && state.fence_cycles.back() >= fill.accepted;
+      if (ports.rlast && !fill.error && !discarded) state.completed.push_back(cycle);
+      if (ports.rlast) state.fill_by_id.erase(found);
+    }
+  }
+  if (ports.arvalid && ports.arready) state.fill_by_id[ports.arid] = {cycle, false};
 
   // fills: from the first cycle arvalid is high to the last beat
   if (ports.arvalid && !state.ar_waiting) {
@@ -900,20 +924,64 @@ void uoc_latency_sample(uint64_t latency, unsigned ftq_idx, uint64_t block_start
   state.slow_hits.push_back(hit);
 }
 
+// cycles in which a completed line may still wait in its fill buffer. Installs are not observable, so
+// each one is placed as late as the install hold allows, one per cycle in order of the last beats.
+std::vector<Window> install_waits() {
+  std::vector<Window> waits;
+  const std::vector<uint64_t> &done = state.completed;
+  uint64_t queued = 0, run = 0, t = 0;
+  size_t next = 0;
+  while (next < done.size() || queued) {
+    if (!queued && done[next] + 1 > t) {
+      t = done[next] + 1;
+      run = 0;
+    }
+    while (next < done.size() && done[next] < t) {
+      queued++;
+      next++;
+    }
+
+    // FENCE.I discards a waiting line or clears it right after its install, and reset drops it
+    if (any_in(state.fence_cycles, t, t) || any_in(state.reset_cycles, t, t)) {
+      queued = 0;
+      t++;
+      continue;
+    }
+
+    if (!waits.empty() && waits.back().end + 1 == t)
+      waits.back().end = t;
+    else
+      waits.push_back({t, t, true});
+
+    bool after = any_in(state.applied_cycles, t - 1, t - 1);
+    bool hold = any_in(state.applied_cycles, t - std::min(t, kHoldCycles), t - 1);
+    bool miss = any_in(state.icache_cycles, t - 1, t - 1);
+    if (after || (hold && !miss && run < kHoldCycles)) {
+      run++;
+    } else {
+      queued--;
+      run = 0;
+    }
+    t++;
+  }
+  return waits;
+}
+
 bool events_final(std::string &err) {
   for (const DecodedRedirect &open : state.decoded_open) judge_decoded(open);
   state.decoded_open.clear();
 
-  // every I-cache miss cycle lies within a fill, give or take the detection and install cycles and
-  // the install hold
+  // every I-cache miss cycle lies within a fill or the wait of a completed line for its install, give
+  // or take the detection and install cycles
   // a fetch flushed in the cycle it missed, or reset before its read could leave, may never send it
+  std::vector<Window> waits = install_waits();
   for (uint64_t at : state.icache_cycles)
-    if (!inside(state.reads, at, kInstallHold) && !any_in(state.applied_cycles, at, at + 1) &&
+    if (!inside(state.reads, at) && !inside(waits, at) && !any_in(state.applied_cycles, at, at + 1) &&
         !any_in(state.reset_cycles, at, at + kMissSlack)) {
       state.mismatches[EV_ICACHE]++;
       if (state.error.empty())
-        state.error = "cycle " + std::to_string(at) + ": I-cache miss event high with no AXI read within " +
-                      std::to_string(kMissSlack) + " cycles";
+        state.error = "cycle " + std::to_string(at) + ": I-cache miss event high with no AXI read and no " +
+                      "completed line waiting for its install within " + std::to_string(kMissSlack) + " cycles";
     }
   // the first fill after each reset is waited for by the demand fetch from its request to its last beat
   for (size_t index : state.first_read_after_reset) {
@@ -963,7 +1031,7 @@ void events_report(FILE *out) {
   std::fprintf(out, "stall events             event_o total, harness count, mismatches, tolerated, check\n");
   const char *const checks[kEvents] = {
       "bit-exact",
-      "within a fill +-3 or flushed, first fill after reset at least its length",
+      "within a fill or a queued install +-3 or flushed, first fill after reset at least its length",
       "within a walk +-3 or flushed, each walk without a redirect at least its length up to any correction",
       "bit-exact",
       "bit-exact",

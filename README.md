@@ -259,6 +259,20 @@ satp, a request for a page that the program does not fetch before that write
 waits up to 64 cycles, so that it is still waiting when the write is
 delivered. `--expect-stale-walks N` fails a run with fewer than N stale walks.
 
+The I-cache miss event (bit 1 of `event_o`) is accepted in a cycle that lies
+within three cycles of an AXI read, from the first cycle of its
+`m_axi_arvalid_o` to its last beat, or of a cycle in which a completed line may
+still wait in its fill buffer. Installs are not visible at the ports, so the
+harness places every install as late as the install hold allows. Completed
+lines are installed one per cycle. An install is held in the four cycles after
+an applied redirect unless the miss event was high in the cycle before, for
+at most four held cycles in a row, and it is always held in the cycle after a
+redirect. A line whose read returned an error response, or whose read was
+accepted no later than the cycle of a FENCE.I redirect, is never queued, and
+FENCE.I and reset empty the queue. An event in the cycle of an applied
+redirect or in the cycle before it, or up to three cycles before a reset, is
+accepted too, because the fetch can be flushed before its read leaves.
+
 The redirect latency runs from the cycle in which `redirect_valid_i` is high
 to the first cycle that presents a micro-op, and it counts as a micro-op cache
 hit when `u_uoc_align_if.dec_pop` streamed the block of that micro-op. A hit
@@ -302,7 +316,6 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | --- | --- |
 | micro-op cache hit rate 94.04% and 93.10% on the half-capacity kernels with random entry offsets (target 95%) | sets that the loop overfills, and a footprint of 4-instruction blocks that needs more lines than the cache has while a line holds micro-ops of one window only. No window of these kernels is built by two blocks, so the fill of a chain's last line leaves both figures unchanged. The 4-instruction figure was 92.16% while the build buffer took a decoder group in the cycle of its arrival, and the cycle that it waits before its first line write cost it 1.23 points (90.93%). Both rose (from 93.41% and 91.92%) when hits began to follow each other in every cycle through the capture registers, which has not been analysed; listed as failing runs |
 | micro-op cache hit rate 38.10% on `uoc_half_straight_head4` (`--elf obj/cases/uoc_half_straight_head4.elf --seed 1 --ready 100 --expect-hit-rate 95`, target 95%; the loop needs 289 lines) | every block of the loop falls through to the next, and a fall-through block after a decoded block that does not straddle into it is decoded too, so one miss takes the rest of a pass to the decoder. Looking such a block up at its start, once the straddle report of the decoded block is known, raised the figure to 90.02%, but failed the random run of seed 3 of `tb-uoc` at 64 and 16 sets: at cycle 136 block 35 at 0x2000 hit after the decoded block 34 and streamed the micro-ops of a window built at cycle 88 (0x688c0b03 at 0x2000) where the bench's model expects 0x7d41, with no fence, context change or I-cache report of that line between. Not analysed further, so the rule was not changed. In the 90.02% run the same nine blocks, all in sets 2 to 18 that hold three of the loop's windows of two lines, missed in every pass until cycle 8,500, because the fill of their window's last line did not take place and the append took a third way. Listed as a failing run |
-| `--random 20000 --seed 41 --ready 70 --resolve 8:40 --expect-hit-latency 5 --expect-decode-latency 8` fails the I-cache miss event check at cycle 25,839 | seven fills whose last beats had arrived by cycle 25,790 waited in their buffers and were installed one at a time between cycles 25,791 and 25,838, each after the install hold of a redirect. A lookup of line 0x80017040 in the cycle of its install raised the miss event for one cycle, and the harness accepts a miss event only within five cycles of a fill. No AXI read was needed. The run passed before the micro-op cache took capture registers, which moved the cycles of its redirects. Listed as a failing run |
 | sustained delivery of 4.99 micro-ops per cycle on 128 blocks of 8 with gaps, a loop that does not fit the micro-op cache (target 5.4, `--elf sw/bb8_128.elf --seed 1 --ready 100 --upc-target 5.4` in `make test`) | the loop needs 257 lines in 32 sets, of which at most 75% can stay resident, and the micro-op cache streamed 64% of its blocks. The share was 71% (5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5, and 73% (4.61) while a hit kept its data macros from the next read. A macro that a lookup reads in every cycle is busy for the build, which probably declines or moves more line writes in an overfilled set now that hits follow each other in every cycle. Neither effect has been analysed |
 | a redirect to a 32-bit instruction on the last parcel of a page reaches the queue head through the I-cache and decoder in 10 cycles (target 8), with both lines filled long before. All 245 such redirects of `decode_redirect_page_end` take 10, and so do all 245 of `decode_redirect_page_end_sv39` in S mode with both pages in the ITLB, an interrupt of random seed 7 at cycle 8,041 to 0x80006ffe takes 10, and two mispredicts of random seed 5 at cycles 4,055 and 4,211 to 0x80004ffe take 9. The four lines with `--expect-decode-latency 8` that show it are listed as failing runs | the block's s0 write is seen 2 cycles and its decision 4 cycles after the redirect, and its one micro-op reaches the head 6 cycles after the decision. The instruction takes its second parcel from the next block, on the next page. Not analysed further from the ports |
 | the whole design misses 400 MHz at the slow corner by 4,007.2 ps before placement, with 1,764,053 cells against a budget of 1.2 million (`make synth`) | the chain from the micro-op cache decision through `nfe_align` back into the decision stage is cut: the decision is registered before `nfe_align` reads it, the tag compare runs in the I-cache launch cycle, the coverage test is computed for all 16 ends, the stream stage selects from the held macro outputs, and the queue admits by credit from its own registers. What is left: the build's write phase searches the tags of its set, chooses append, skip and victim and assembles the line and its metadata in one cycle (-4,007.2 ps, and -4,273.2 ps alone); the decision stage, the stream stage and `nfe_align` still have paths from an input port to an output port (the launch start through the tag compare to the data macro read enables, the registered hit to the queue write, and the block and decision inputs to align's pop); the fetch replay is not built (see below); every unit but `nfe_itlb` misses alone (see the lines below). `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. The last run took 33 minutes beside other builds. These figures predate the capture registers of the micro-op cache data macros (14,316 flops), which have not been synthesized, and the stream stage now selects from those registers |
@@ -344,7 +357,7 @@ runs, none of which fails a test:
 | without `u_icache_fill_if`, the harness takes every block of a read's line that was in fetch after the buffer's previous last beat as a possible allocating lookup, with every privilege that `priv_i` showed while the block was in fetch, and takes a block's lines from the page tables in memory and from every L2 TLB walk of its page since reset | a read first presented after a privilege change, whose line belongs to a block that the change flushed, is accepted with either privilege (44 of 1,446 reads on the seed 41 line, 16 of 299 on seed 34 and 12 of 130 on `priv_change_fills`). A read presented before the change is held to the privilege before it |
 | stall events 1, 2 and 8 are checked by the harness against windows and bounds, not cycle by cycle | their conditions are not visible at the ports |
 | the harness names the stage that held a slow hit redirect from the cycles of the s0 write, decision and first queue write of its block, and lists what the ports showed in those cycles | that evidence coincides with the delay and is not shown to cause it |
-| a completed fill waits in its buffer for up to four cycles after a redirect, and a block whose line waits there misses and waits for the install | a few cycles on that block. The harness therefore accepts I-cache miss event cycles for five more cycles after a fill |
+| the I-cache miss event is matched against the reads and queued installs of every line, not of the line that the missing block needs | an event of a block whose own line is already installed is accepted while another line is read or waits for its install |
 | an install released after four held cycles in a row, when a second redirect falls within them, can meet the launch of the second to fourth block after that redirect | that block reads again, two cycles late. The first block after a redirect never meets an install, and no run showed a slow hit redirect from it |
 | a training hold delays every step already taken by one cycle | a lookup after the hold may miss a write that it would otherwise have seen |
 | when the successor write buffer is full, its oldest write takes the bank and the lookup it meets gets no hint | costs at most the bubble that a replay would |
