@@ -352,10 +352,10 @@ four cycles after a redirect (``INSTALL_HOLD``) and is installed in the first
 cycle after them. The wait ends at once while a demand miss waits, because the
 fetch then launches nothing and may need that very line. It also ends after
 four cycles in a row, except that no line is installed in the cycle after a
-redirect, in which the first block launches. A line therefore waits at most
-four cycles, and one more for each further redirect in that time. The install
-writes its tag, its data and its replacement report in one cycle, as it does
-without the wait.
+redirect, in which the first block launches. The install writes its tag, its
+data and its replacement report in one cycle, as it does without the wait, so
+completed fills are installed one per cycle, and a line queued behind others
+waits for their installs as well.
 
 A fill buffer discarded by FENCE.I no longer covers its line for demand misses
 or the prefetcher. A new buffer for the line is allocated at once and holds its
