@@ -690,25 +690,32 @@ misses.
 A block holds the output of each macro that it read until the output is
 loaded into the macro's capture register, and then holds that register until
 the stream stage has written the block to the queue. A macro output is
-captured in the cycle after its read unless a block still holds the register
-with another row, and the macro can be read for another row in the cycle in
-which its output is captured. A macro whose output a block still needs and
-cannot capture is not read for another row. Such a block is in the coverage
-stage or pending. A block whose window lies in a macro whose register or output
-is held with the same row shares it without a read, so neither changes after
-the parity check of a block that uses it.
+captured while a block holds it and no block holds the register, whatever the
+row of either, so a held register is never loaded again, not even from a read
+of its own row. Only a read made for a block is held, so the output of the
+build's read of a line never reaches a capture register. The macro can be read
+for another row in the cycle in which its output is captured. A macro whose
+output a block still needs and cannot capture is not read for another row.
+Such a block is in the coverage stage or pending. A block whose window lies in
+a macro whose output is held with the same row shares it without a read. A
+launch shares a register held with its row only while no block holds that
+macro's output, and a pending block only while no older block does. Neither a
+register nor an output therefore changes after the parity check of a block
+that uses it.
 
 Every holder of a capture register is older than every holder of its macro's
 output, so an output is captured as soon as no block holds the register. A
 window that cannot be read in the launch cycle is read later by the oldest
-pending block that can hit, one read per cycle. Older holders of another row
-on the macro output make it wait. Younger holders of another row on the output
-or on the register lose their read and read again later, so no younger block
-keeps an older one from its read or its capture. A hit frees its registers for
-a capture in the cycle in which the queue takes its last group. The build
-buffer reads and writes only macros whose output no block needs, and never
-replaces a line that a block between lookup and stream will read, so a
-captured line is never stale.
+pending block that can hit, one read per cycle, and a launch reads or shares
+nothing in a cycle in which a pending block takes a window. Older holders of
+another row on the macro output make it wait. Younger holders of another row
+on the output or on the register lose their read and read again later, so no
+younger block keeps an older one from its read or its capture. A hit frees its
+registers for a capture in the cycle in which the queue takes its last group,
+because the stream stage gives the holds of its head apart from those of the
+hits behind it. The build buffer reads and writes only macros whose output no
+block needs, and never reads or replaces a line that a block past its lookup
+will read, so a captured line is never stale.
 
 The stream stage keeps up to four decided hits in order, each with its
 micro-op positions, and writes the oldest to the queue, taking a second cycle

@@ -1011,9 +1011,9 @@ I-cache line report after a hit decision        the hit is delivered, from data 
 UOC line write and a lookup of the same set     the lookup ignores the written way, and the metadata rows it
                                                 reads hold the contents from before the write
 UOC line write and a data read of its macro     the read is done, the write waits
-UOC data read and a macro whose output a block  the output is loaded into the macro's capture register and the
-in flight still needs with another row          read is done in the same cycle. While a block holds that
-                                                register with another row, the read waits and the block reads
+UOC data read and a macro whose output a block  the read is done in the cycle in which the output is loaded
+in flight still needs with another row          into the macro's capture register, which takes a register that
+                                                no block holds. Otherwise the read waits and the block reads
                                                 that window later. A block that needs a held row shares the
                                                 register or the output
 UOC read of a chain's last line for an append   the lookup read is done, and the append takes a new way

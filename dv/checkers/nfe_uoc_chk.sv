@@ -48,6 +48,10 @@ module nfe_uoc_chk
     input logic [1:0][SET_W-1:0] load_set_i,
     input logic [1:0][WAYS-1:0] load_ways_i,
     input logic [1:0][WAYS-1:0][DATA_ROW_W-1:0] cap_row_i,
+    input logic [1:0][WAYS-1:0] capture_i,
+    input logic stream_waiting_i,
+    input logic stream_head_done_i,
+    input logic [STREAM_DEPTH_W-1:0] stream_rd_i,
 
     input logic ev_miss_i,
 
@@ -350,6 +354,27 @@ module nfe_uoc_chk
   assert property (@(posedge clk_i) disable iff (rst_i) stream_rows_ok)
   else $error("nfe_uoc: a hit in the stream stage lost a line from its capture register");
 
+  // the row check above misses a reload of the same row, which would replace micro-ops that a
+  // waiting hit has checked for parity. Only the hit whose last group the queue takes frees its
+  // registers in that cycle
+  logic [1:0][WAYS-1:0] stream_holds;
+
+  always_comb begin
+    stream_holds = '0;
+    if (load_i && !(!stream_waiting_i && stream_head_done_i)) begin
+      for (int w = 0; w < 2; w++) stream_holds[load_set_i[w][0]] |= load_ways_i[w];
+    end
+    for (int e = 0; e < STREAM_DEPTH; e++) begin
+      if (out_valid_i[e] &&
+          !(stream_waiting_i && stream_head_done_i && (stream_rd_i == STREAM_DEPTH_W'(e)))) begin
+        for (int w = 0; w < 2; w++) stream_holds[out_set_i[e][w][0]] |= out_ways_i[e][w];
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (rst_i) (capture_i & stream_holds) == '0)
+  else $error("nfe_uoc: a capture loaded a register that a hit in the stream stage holds");
+
   // a filled line is rewritten in place from the read two cycles before, and its bytes stay in
   // the I-cache line that its tag already names
   assert property (@(posedge clk_i) disable iff (rst_i)
@@ -405,6 +430,10 @@ bind nfe_uoc nfe_uoc_chk #(
     .load_set_i(load_set),
     .load_ways_i(load_ways),
     .cap_row_i(u_decide.cap_row_q),
+    .capture_i(capture),
+    .stream_waiting_i(u_stream.waiting),
+    .stream_head_done_i(u_stream.head_done),
+    .stream_rd_i(u_stream.rd_q),
     .ev_miss_i(ev_miss_o),
     .tag_valid_i(tag_valid),
     .tag_i(tag_state),
