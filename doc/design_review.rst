@@ -455,3 +455,62 @@ plan. Each finding was checked and the plan changed as stated.
        16 ends; ``make synth UNIT=nfe_uoc_decide`` still misses the clock,
        on paths from the launch through the tag compare to the data macro
        read enables
+
+Review of the micro-op cache data capture registers
+---------------------------------------------------
+
+The capture register behind each data macro, which frees the macro for the
+next block's read in the cycle after its own, was reviewed once by one
+reviewer with the requirements and the plan. The three findings were worked
+against the plan text, which stated the capture and share rules more loosely
+than the design builds them. Each was then checked against the design, and the
+plan text was corrected to the rules as built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R28
+     - Blocks of 8 instructions that start at byte 4 of a window share a window
+       with the block before and need another row of one of its macros. If the
+       queue's take of hit A reached the decision stage a cycle late, hit B
+       would be captured and decided a cycle after A leaves, one block per two
+       cycles (4.0 against 5.4 micro-ops per cycle).
+     - target missed
+     - The stream stage reports the take of a hit's last group in the cycle of
+       the take, and the register is captured into in that cycle. The plan now
+       says so.
+     - the 13 ``uoc_fit_*`` kernels of ``make test`` with ``--expect-delivery``
+       and ``--expect-no-uoc-miss`` (5.99 and 3.99 micro-ops per cycle)
+   * - R29
+     - Hit A holds a register while it waits behind a decoded block. B reads
+       another row of that macro and waits for the register, and a younger C
+       shares A's register. When A leaves, C still holds it, so B is never
+       captured and neither B nor C is decided.
+     - hang
+     - A lookup shares a held register only while no block holds that macro's
+       output, a pending block only while no older block holds it, a launch
+       takes no window in a cycle in which a pending block reads, and a late
+       read by an older block makes younger holders of another row read again.
+       The plan states these rules.
+     - ``make tb-uoc`` at 64 and 16 sets, the ``fault_hit_younger`` and
+       ``decode_straddle_groups`` runs, where hits wait behind decoded blocks;
+       the ordering of holders is not asserted
+   * - R30
+     - Hit A's line is captured with good parity and waits. The macro's copy
+       takes a bit flip, and a later read of the same row, by a lookup or by
+       the build's append, is captured over A's register, so A streams the
+       flipped micro-op.
+     - corruption
+     - A register is loaded only while no block holds it, whatever the row,
+       only from a read made for a block, and the build reads only a macro
+       whose output no block needs and a line that no block in flight locks.
+     - assertion in ``nfe_uoc_chk`` that no capture loads a register that a
+       waiting or loaded hit holds, run by ``make tb-uoc`` and every harness
+       run; the ``--parity-flips`` and ``--uoc-parity-flips`` runs of
+       ``make test``
