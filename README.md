@@ -333,7 +333,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | `nfe_uoc` as a whole alone misses 400 MHz at the slow corner by 3,883.7 ps (`make synth UNIT=nfe_uoc`, 799,290 cells, worst path from `u_build.part_q` to the write data of a metadata register file in `u_tags`) | the write phase of the build (see the next line) is the worst path. The launch-cycle lookup inputs reach the same register files through the decision stage and the build (`lookup_asid_i` -2,759.3 ps, `lookup_read_start_i` -2,633.5 ps, `lookup_read_i` -2,571.9 ps), and so do the I-cache report (`inval_set_i` -2,436.4 ps) and the credit inputs (`stream_free_i` -1,519.2 ps). `lookup_pred_i` reaches the decision queue register 483.4 ps late, and `stream_valid_o` passes (+261.6 ps) |
 | the micro-op cache build alone misses 400 MHz at the slow corner (`make synth UNIT=nfe_uoc_build`: worst slack -4,273.2 ps from `bc_tag_i` to `wr_meta_o`, register to output -3,489.9 ps, register to register -1,916.5 ps, -2,699.0 ps from the I-cache report `inval_set_i` at its 1,950 ps, 145,979 cells) | the write phase searches the tags of its set, decides append, skip and victim and assembles the line, its tag and its metadata row in one cycle, and `lock_ways_i`, `data_busy_i`, the I-cache report and the redirect gate the line write, clears, ageing and fill read in that cycle. The decoder groups, the block records and the macro outputs now reach registers only, with 860 ps or more of slack at the unit's input budget. Splitting the write phase needs a registered search and a registered line, with a check of the tags and locks that change between them, which has not been done |
 | the fetch replay on a micro-op cache data parity error is not built | a data parity error is still found beside the coverage test, over every stored micro-op of the lines a block uses, and turns the block into a miss that invalidates its window, so the parity check has not moved into the stream stage. The replay's priority against redirects, its directed cases (a replay meeting a back-end redirect in the same cycle and in the next), the `--parity-flips` run on streamed data that would exercise it, and the assertion that no micro-op of a block with a parity error reaches the queue are not written. Review findings R24 and R25 wait for it |
-| the rewritten micro-op cache decision and stream stages and the handshake of `nfe_align` have no mutant rows of their own | rows 34, 36, 42, 133 and 135 to 142 left the table with their lines, and no draw has been made over the new lines |
+| the rewritten micro-op cache decision and stream stages, their data capture registers, the handshake of `nfe_align` with its completion of a lone straddler from the I-cache tag stage, the drop of an ITLB walk accepted under another context and the reset term of the queue valids have no mutant rows of their own | rows 34, 36, 42, 133 and 135 to 142 left the table with their lines, and no draw has been made over the new lines |
 | `nfe_bpu` drives `s0_wr` to the FTQ from its inputs `ftq.full`, `redirect.valid`, `redirect.halted` and the BTB and indirect-table write enables and banks of `nfe_ctrl`, and the two read ports of `nfe_ftq` (`rd_icache`, `rd_align`) return an entry for an index given in the same cycle, with the s1 rewrite bypassed into it. Neither is one of the boundary exceptions of "Unit boundaries" in the architecture document | the bank conflict would need the banks that training writes in the next cycle from `nfe_ctrl`, registered in `nfe_bpu`, and the BPU bench presents its writes in the cycle of the lookup they meet. The read ports would need `nfe_icache` and `nfe_align` to give the index a cycle early, so that the FTQ registers the entry and the s1 rewrite |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | the observation point `u_icache_fill_if` of the interface specification, which shows each fill buffer allocation with the FTQ entry of the allocating lookup, is not in the design | the harness cannot see which lookup allocated a read, so its check of `arprot` bit 0 falls back on the blocks of the read's line (see the weaknesses). `dv/harness/nfe_fill_monitor.sv` is built in, and the check takes the allocations from it, once `nfe_top` declares the instance |
