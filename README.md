@@ -173,7 +173,10 @@ setup slack of each unit synthesized alone (`make synth UNIT=<module>`) at the
 start of this release's work and now. The figures now were all taken on the
 same tree, except those of `nfe_icache` and `nfe_align`, which were taken again
 after the I-cache began to give `nfe_align` the first parcel of the block in
-its tag stage, with the default budgets of `syn/unit.sdc` (40% of the cycle in the
+its tag stage. The figures of the micro-op cache units were taken before its
+data macros got their capture registers, and `nfe_itlb` before it began to
+drop a walk accepted under another context, which gave +129.6 ps alone. All
+were taken with the default budgets of `syn/unit.sdc` (40% of the cycle in the
 driving unit, 60% in the receiving one) and the exception arrival times of
 `syn/units/boundary.sdc`, which hold the driver and every named receiver of
 an exception signal to the same time. The figures before were taken with unit
