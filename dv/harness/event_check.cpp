@@ -206,6 +206,8 @@ struct State {
   uint64_t ar_since = 0;
   bool walk_open = false;
   std::vector<uint64_t> icache_cycles, itlb_cycles, redirect_cycles, applied_cycles, reset_cycles;
+  // predecode corrections, with the FTQ index of the block that each one cut
+  std::vector<std::pair<uint64_t, unsigned>> corrections;
   std::vector<uint64_t> uoc_miss_cycles;
   uint64_t ar_line = 0;
   std::vector<Mapping> mappings;
@@ -449,7 +451,16 @@ void judge_decoded(const DecodedRedirect &open) {
   uint64_t start = open.start;
   uint64_t limit = std::min<uint64_t>(kBlockParcels, (kPageBytes - (start & (kPageBytes - 1))) / 2);
   uint64_t end = start + 2 * limit;
-  if (open.complete) end = std::min(end, open.end);
+  // A predecode correction of the block cuts its micro-ops short of the extent that the I-cache read, which
+  // the FTQ's final prediction gave; the check does not see that end, so it takes the block's limit
+  bool corrected = false;
+  for (const auto &correction : state.corrections)
+    corrected |= correction.first >= open.cycle && correction.second == open.ftq_idx;
+  if (open.complete && !corrected) end = std::min(end, open.end);
+  auto &corrections = state.corrections;
+  corrections.erase(std::remove_if(corrections.begin(), corrections.end(),
+                                   [&](const auto &correction) { return correction.first < open.cycle; }),
+                    corrections.end());
 
   // a first instruction that straddles the block limit also needs the next block's first parcel
   std::vector<uint64_t> addresses;
@@ -796,6 +807,7 @@ void events_observe(const Ports &ports, uint64_t cycle) {
   state.counted[EV_OVERRIDE] += s.s1_override;
   note(EV_OVERRIDE, at, s.s1_override, seen[EV_OVERRIDE], false);
   bool correction = s.redirect_valid && s.redirect_cause == kPredecodeCause;
+  if (correction) state.corrections.push_back({at, s.redirect_idx});
   state.counted[EV_PREDECODE] += correction;
   note(EV_PREDECODE, at, correction, seen[EV_PREDECODE], false);
 

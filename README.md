@@ -301,7 +301,9 @@ completed fill may wait that long for its install. Every such line was filled
 since the last reset. No page of the block is walked on the L2 TLB port in that
 time, and with translation on every page was walked since the reset, whose
 leaves also give the physical lines. The block's lines run from its start to
-the end of its last micro-op, or to its limit when a redirect comes first, and
+the end of its last micro-op, or to its limit when a redirect or a predecode
+correction of the block comes first, because the I-cache reads the extent of
+the block's prediction, which a correction cuts after the read, and they
 include the line of the next block's first parcel when the first instruction
 straddles the limit. The other decoded redirects are counted apart. The option
 `--expect-decode-latency N` fails a run in which a counted redirect takes more
