@@ -150,10 +150,10 @@ point.
 | prediction bubbles per taken block predicted by the micro-BTB | 0 | 0 (max 0) on every run | all runs, e.g. `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | prediction bubbles per taken block predicted by the main BTB only, direction from TAGE or not | at most 1 | 1.0 (max 1) on every run | same |
 | successor-table hits | result only | 15,205 (bb4_128), 18,474 (bb4_576), 6,604 (succ_chain) | the kernel lines above and `--elf obj/cases/succ_chain.elf --seed 1 --ready 100` |
-| redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 1,107 of calltree, all 542, 451, 139, 108, 85, 100 and 63 of the seven random lines with `--expect-hit-latency 5`, all 413 of the seed 41 line, all 599 of `redirect_meets_training`). `uoc_hit_itlb_walk` counts 225 hit redirects apart, whose first block waited for a walk (up to 23 cycles) | bb4_128_mispredict line above, calltree, the random lines with `--expect-hit-latency 5`, `--elf obj/cases/uoc_hit_itlb_walk.elf --seed 1 --expect-hit-latency 5`, `--elf obj/cases/redirect_meets_training.elf --seed 1 --ready 100 --expect-hit-latency 5` |
-| redirect to first micro-op, I-cache and decoder, with the block's lines in the I-cache and its translation in the ITLB | 8 cycles | 8 on every counted redirect: all 489 of `decode_redirect_page_end` and all 494 of `decode_redirect_page_end_sv39` (the same targets in S mode on 4 KiB pages), among them those to the function whose first instruction is a 32-bit instruction on the last parcel of a page, which took 9 before the straddler was completed from the I-cache tag stage, and all 17 of calltree, 366 of random seed 5, 198 of random seed 7, 1 of bb4_128_mispredict, 7 of `uoc_hit_itlb_walk`, 604 of `redirect_meets_training` and all 478, 232, 99, 105, 111 and 537 of the other random lines. The 16-bit page-end control and the other mid-page function were streamed. Redirects whose block's lines were read or whose pages were walked are counted apart | `--elf obj/cases/decode_redirect_page_end.elf --seed 1 --expect-hit-latency 5 --expect-decode-latency 8`, `decode_redirect_page_end_sv39` likewise, calltree and the lines with `--expect-hit-latency 5`, each with `--expect-decode-latency 8` (`make test`) |
+| redirect to first micro-op at the queue head, micro-op cache hit | 5 cycles | 5 (all 162 redirects of bb4_128_mispredict, all 1,107 of calltree, all 532, 450, 140, 104, 87, 100 and 62 of the seven random lines with `--expect-hit-latency 5`, all 407 of the seed 41 line, all 599 of `redirect_meets_training`, all 1,007 and 1,010 of the two `decode_redirect_page_end` lines). `uoc_hit_itlb_walk` counts 20 hit redirects and sets apart those whose first block waited for a walk | bb4_128_mispredict line above, calltree, the random lines with `--expect-hit-latency 5`, `--elf obj/cases/uoc_hit_itlb_walk.elf --seed 1 --expect-hit-latency 5`, `--elf obj/cases/redirect_meets_training.elf --seed 1 --ready 100 --expect-hit-latency 5` |
+| redirect to first micro-op, I-cache and decoder, with the block's lines in the I-cache and its translation in the ITLB | 8 cycles | 8 on every counted redirect: all 489 of `decode_redirect_page_end` and all 494 of `decode_redirect_page_end_sv39`, among them those to a 32-bit instruction on the last parcel of a page, all 15 of calltree, 1 of bb4_128_mispredict, 8 of `uoc_hit_itlb_walk`, 604 of `redirect_meets_training` and all 363, 480, 197, 233, 101, 108, 115 and 537 of the eight random lines. Redirects whose block's lines were read or whose pages were walked are counted apart | `--elf obj/cases/decode_redirect_page_end.elf --seed 1 --expect-hit-latency 5 --expect-decode-latency 8`, `decode_redirect_page_end_sv39` likewise, calltree and the lines with `--expect-hit-latency 5`, each with `--expect-decode-latency 8` (`make test`) |
 | micro-op cache hit rate, footprint half the capacity, with the lines it needs when every window is packed six micro-ops to a line | 95% | 95.75% (uoc_half, 24 iterations, including the cold first pass, 289 lines); 94.04% and 93.10% with random entry offsets and 8- and 4-instruction blocks (325 lines with three sets over six, and 397 lines, more than the cache has); 38.10% on a straight loop of 32-bit instructions with its head at byte 4 of a window (289 lines); 97.45% on RVC-dense windows with fused pairs (266 lines) | `--elf sw/uoc_half.elf --seed 1 --ready 100 --expect-hit-rate 95`, `obj/cases/uoc_half_b8_offsets.elf`, `obj/cases/uoc_half_b4_offsets.elf`, `obj/cases/uoc_half_straight_head4.elf`, `obj/cases/uoc_half_rvc_fused.elf` likewise |
-| micro-ops per cycle, RVC-dense straight loop in which every block completes a 32-bit instruction begun on parcel 15 of the block before | result only | 3.976, against 4.290 before the micro-op cache decision was registered and 3.770 while such an instruction took a decode group of its own. Sustained delivery 4.210 (4.570 and 3.975). The micro-op cache streamed 34.03% of the blocks in all three. What keeps the figure below 4.290 has not been analysed | `--elf obj/cases/decode_straddle_groups.elf --seed 1 --ready 100` |
+| micro-ops per cycle, RVC-dense straight loop in which every block completes a 32-bit instruction begun on parcel 15 of the block before | result only | 4.207, sustained 4.477. It was 4.290 (4.570) before the micro-op cache decision was registered, 3.528 (3.702) while a hit kept its data macros until it streamed and `nfe_align` completed such an instruction only with the next block's decision. The micro-op cache streamed 34.03% of the blocks | `--elf obj/cases/decode_straddle_groups.elf --seed 1 --ready 100` |
 | branch MPKI, calltree | result only | 22.4 (39.7 with the bimodal base alone, measured before this release) | `--elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70` |
 | branch MPKI, switch dispatch and function-table calls | result only | 43.1, mostly indirect calls of which half are random | `--elf sw/indirect.elf --seed 1 --resolve 8:40 --ready 70` |
 | micro-ops per cycle, calltree | result only | 0.98 | calltree |
