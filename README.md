@@ -90,12 +90,12 @@ proof (540 s in `make formal`) and of a mutant's test run (`MUTANT_TIMEOUT`,
 proof).
 
 `.ci/run` on a clean clone of this release with an empty HOME, on the 8-core
-machine with two small unit syntheses beside it, took 16.1 minutes (964 s)
-and ended with 262 passed, 0 failed. Coverage was 98.2% of lines and 96.7% of
-branches, and the mutant table ended with 114 killed, 5 proved equivalent and
-6 surviving (the 2 waived rows and the listed rows 143, 145, 148 and 150), 0
-not run. The release before took 28.4 minutes with a synthesis of the whole
-design beside it.
+machine with other builds and runs beside it for its first minutes, took 30.1
+minutes (1,806 s) and ended with 296 passed, 0 failed. Coverage was 98.2% of
+lines and 96.8% of branches, and the mutant table ended with 114 killed, 5
+proved equivalent and 6 surviving (the 2 waived rows and the listed rows 143,
+145, 148 and 150), 0 not run. The release before took 16.1 minutes with two
+small unit syntheses beside it.
 
 | command | what it does |
 | --- | --- |
