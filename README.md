@@ -90,8 +90,9 @@ proof (540 s in `make formal`) and of a mutant's test run (`MUTANT_TIMEOUT`,
 proof).
 
 `.ci/run` on a clean clone of this release with an empty HOME, on the 8-core
-machine with other builds and runs beside it for its first minutes, took 30.1
-minutes (1,806 s) and ended with 296 passed, 0 failed. Coverage was 98.2% of
+machine with nothing else running, took 30.1 minutes (1,806 s), just over the
+aim of 30 minutes, and ended with 296 passed, 0 failed. Its builds took 7
+minutes and the tests, sweeps, coverage and mutant table beside each other 22. Coverage was 98.2% of
 lines and 96.8% of branches, and the mutant table ended with 114 killed, 5
 proved equivalent and 6 surviving (the 2 waived rows and the listed rows 143,
 145, 148 and 150), 0 not run. The release before took 16.1 minutes with two
