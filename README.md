@@ -344,7 +344,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | the observation point `u_icache_fill_if` of the interface specification, which shows each fill buffer allocation with the FTQ entry of the allocating lookup, is not in the design | the harness cannot see which lookup allocated a read, so its check of `arprot` bit 0 falls back on the blocks of the read's line (see the weaknesses). `dv/harness/nfe_fill_monitor.sv` is built in, and the check takes the allocations from it, once `nfe_top` declares the instance |
 | mutant rows 143, 145, 148 and 150 of the ITLB and the I-cache tag stage survive | row 148 removes the page-end term of the line-crossing check, which no block needs because none crosses a page. Rows 143 and 145 let a walk fault record clear early or a lookup beside an install start a walk, which only adds walks. Row 150 drops the wrong set on a data parity error in the second line of a crossing block, which no run produces; see the notes of the rows |
-| `.ci/run` took 30.1 minutes on the 8-core machine, just over the aim of 30 | the top-level list grew by 42 lines in this release, and its tests, sweeps, coverage and mutant table take 22 minutes beside each other after 7 minutes of builds. Which runs to move into `make soak` has not been decided |
+| `.ci/run` took 30.1 minutes on the 8-core machine, just over the aim of 30 | the top-level list grew from 106 to 140 lines in this release, and its tests, sweeps, coverage and mutant table take 22 minutes beside each other after 7 minutes of builds. Which runs to move into `make soak` has not been decided |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
 
