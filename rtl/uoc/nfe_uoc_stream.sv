@@ -100,46 +100,96 @@ module nfe_uoc_stream
   logic waiting;
   logic cur_valid;
   logic cur_group;
+  hit_t head;
   hit_t cur;
 
   assign waiting = (count_q != '0);
   assign cur_valid = waiting || load_i;
   assign cur_group = waiting && group_q;
-  assign cur = waiting ? hit_q[rd_q] : load;
+  assign head = hit_q[rd_q];
+  assign cur = waiting ? head : load;
+
+  // selects of each lane, decoded from the head and from the new hit apart and chosen after the
+  // decode, because the new hit arrives late
+  logic [STREAM_W-1:0][OFF_W-1:0] lane_parcel;
+  logic [STREAM_W-1:0] lane_bank;
+  logic [STREAM_W-1:0][WAYS-1:0][LINE_UOPS-1:0] take;
+  logic [STREAM_W-1:0][KEPT_W-1:0] selected;
+
+  always_comb begin
+    for (int lane = 0; lane < STREAM_W; lane++) begin
+      uoc_pick_t head_pick;
+      uoc_pick_t load_pick;
+      logic head_bank;
+      logic load_bank;
+
+      head_pick = head.pick[{group_q, 3'(lane)}];
+      load_pick = load_pick_i[lane];
+      head_bank = head.start[5] ^ head_pick.parcel[4];
+      load_bank = load_start_i[5] ^ load_pick.parcel[4];
+      lane_parcel[lane] = waiting ? head_pick.parcel[OFF_W-1:0] : load_pick.parcel[OFF_W-1:0];
+      lane_bank[lane] = waiting ? head_bank : load_bank;
+      for (int way = 0; way < WAYS; way++) begin
+        for (int s = 0; s < LINE_UOPS; s++) begin
+          logic head_take;
+          logic load_take;
+
+          head_take = (head_pick.way == SLOT_W'(way)) && (head_pick.slot == SLOT_W'(s));
+          load_take = (load_pick.way == SLOT_W'(way)) && (load_pick.slot == SLOT_W'(s));
+          take[lane][way][s] = waiting ? head_take : load_take;
+        end
+      end
+    end
+  end
+
+  // capture registers of each lane, bank last
+  always_comb begin
+    for (int lane = 0; lane < STREAM_W; lane++) begin
+      logic [1:0][KEPT_W-1:0] by_bank;
+
+      by_bank = '0;
+      for (int bank = 0; bank < 2; bank++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          for (int s = 0; s < LINE_UOPS; s++) begin
+            by_bank[bank] |= {KEPT_W{take[lane][way][s]}} & cap_q[bank][way][s];
+          end
+        end
+      end
+      selected[lane] = ({KEPT_W{lane_bank[lane]}} & by_bank[1]) |
+          ({KEPT_W{!lane_bank[lane]}} & by_bank[0]);
+    end
+  end
 
   // rebuild the micro-ops of one group
   logic [STREAM_W-1:0] lane_v;
   logic [STREAM_W-1:0] parity_unused;
   uop_t [STREAM_W-1:0] lane_uop;
+  logic head_end;
+  logic load_end;
   logic group_end;
 
-  assign group_end = ({1'b0, cur.count} <= {2'b0, cur_group, 3'd0} + 6'(STREAM_W));
+  assign head_end  = ({1'b0, head.count} <= {2'b0, group_q, 3'd0} + 6'(STREAM_W));
+  assign load_end  = ({1'b0, load_count_i} <= 6'(STREAM_W));
+  assign group_end = waiting ? head_end : load_end;
 
   always_comb begin
     for (int lane = 0; lane < STREAM_W; lane++) begin
       logic [BLOCK_UOP_W-1:0] position;
-      uoc_pick_t pick;
-      logic bank;
       logic [OFF_W-1:0] parcel;
       uoc_uop_t stored;
+      logic borrow;
       logic [OFF_W-1:0] offset;
+      logic [PAGE_OFF_W-1:OFF_W+1] upper;
       logic [PAGE_OFF_W-1:0] page_off;
 
-      // one multiplexer per queue position over the capture registers
       position = {1'b0, cur_group, 3'd0} + BLOCK_UOP_W'(lane);
-      pick = cur.pick[position[3:0]];
-      bank = cur.start[5] ^ pick.parcel[4];
-      parcel = pick.parcel[3:0];
-      stored = '0;
-      for (int way = 0; way < WAYS; way++) begin
-        for (int s = 0; s < LINE_UOPS; s++) begin
-          if ((pick.way == SLOT_W'(way)) && (pick.slot == SLOT_W'(s))) begin
-            stored = uoc_uop_t'({cap_q[bank][way][s], 1'b0});
-          end
-        end
-      end
-      offset = parcel - cur.start[4:1];
-      page_off = cur.start[PAGE_OFF_W-1:0] + PAGE_OFF_W'({offset, 1'b0});
+      parcel = lane_parcel[lane];
+      stored = uoc_uop_t'({selected[lane], 1'b0});
+
+      // a parcel below the start parcel lies in the next 32 bytes
+      {borrow, offset} = {1'b0, parcel} - {1'b0, cur.start[OFF_W:1]};
+      upper = cur.start[PAGE_OFF_W-1:OFF_W+1] + (PAGE_OFF_W - OFF_W - 1)'(borrow);
+      page_off = {upper, parcel, cur.start[0]};
 
       lane_v[lane] = (position < cur.count) && !position[4];
       lane_uop[lane] = '0;
@@ -252,7 +302,7 @@ module nfe_uoc_stream
   // apart, because it frees its registers in the cycle in which the queue takes that group
   logic head_last;
 
-  assign head_last = waiting && group_end;
+  assign head_last = waiting && head_end;
 
   always_comb begin
     held_o = '0;
@@ -277,7 +327,7 @@ module nfe_uoc_stream
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{rdata_i, parity_unused, cur.set, cur.ways, cur.seq};
+  assign unused = ^{rdata_i, parity_unused, cur.pick, cur.set, cur.ways, cur.seq};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
