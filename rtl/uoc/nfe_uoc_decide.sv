@@ -150,11 +150,31 @@ module nfe_uoc_decide
   for (genvar w = 0; w < 2; w++) begin : g_window
     assign lk_set[w] = window[w][SET_W-1:0];
 
-    // the read leaves out the kill and write terms, which depend on it through the build buffer
+    // the read leaves out the kill and write terms, which depend on it through the build buffer.
+    // The context arrives late, so the lines are sorted by the context they need and the
+    // translation and ASID compares pick among them last
+    way_mask_t window_hit;
+    way_mask_t plain_hit;
+    way_mask_t global_hit;
+    way_mask_t asid_hit;
+    way_mask_t asid_same;
+
     always_comb begin
       for (int way = 0; way < WAYS; way++) begin
-        early_match[w][way] = lk_valid_i[w][way] &&
-            tag_matches(lk_tag_i[w][way], window[w], lookup.translated, lookup.asid);
+        window_hit[way] = lk_valid_i[w][way] && (lk_tag_i[w][way].vtag == window[w][WIN_W-1:4]);
+        plain_hit[way] = window_hit[way] && !lk_tag_i[w][way].translated;
+        global_hit[way] = window_hit[way] && lk_tag_i[w][way].translated &&
+            lk_tag_i[w][way].global_page;
+        asid_hit[way] = window_hit[way] && lk_tag_i[w][way].translated &&
+            !lk_tag_i[w][way].global_page;
+        asid_same[way] = (lk_tag_i[w][way].asid == lookup.asid);
+      end
+    end
+
+    assign early_match[w] = lookup.translated ? (global_hit | (asid_hit & asid_same)) : plain_hit;
+
+    always_comb begin
+      for (int way = 0; way < WAYS; way++) begin
         match[w][way] = early_match[w][way] && !lk_kill_i[w][way] &&
             !(wr_valid_i && (wr_set_i == lk_set[w]) && (wr_way_i == SLOT_W'(way)));
       end
@@ -439,7 +459,9 @@ module nfe_uoc_decide
   logic [1:0][WAYS-1:0][DATA_ROW_W-1:0] out_row_q;
   logic [1:0][WAYS-1:0][DATA_ROW_W-1:0] cap_row_q;
   logic load_finish;
+  logic [PQ_DEPTH-1:0][PTR_W-1:0] pq_age;
   logic [PQ_DEPTH-1:0] pq_live;
+  logic [PQ_DEPTH-1:0][PQ_DEPTH-1:0] pq_older;
   way_mask_t [1:0] cap_stage;
   way_mask_t [PQ_DEPTH:0][1:0] rec_out;
   way_mask_t [PQ_DEPTH:0][1:0] rec_cap;
@@ -451,35 +473,38 @@ module nfe_uoc_decide
   assign load_finish = load_q && (out_count_i == '0) &&
       (load_count_q <= BLOCK_UOP_W'(STREAM_W)) && out_write_i;
 
+  // ages of the entries, and which entries are older than each
   for (genvar e = 0; e < PQ_DEPTH; e++) begin : g_live
-    assign pq_live[e] = COUNT_W'(PTR_W'(PTR_W'(e) - pq_rd_q)) < pq_count_q;
+    assign pq_age[e]  = PTR_W'(e) - pq_rd_q;
+    assign pq_live[e] = COUNT_W'(pq_age[e]) < pq_count_q;
+
+    for (genvar f = 0; f < PQ_DEPTH; f++) begin : g_older
+      assign pq_older[e][f] = pq_live[f] && (pq_age[f] < pq_age[e]);
+    end
   end
 
-  // holders by age, pending blocks from the oldest and the coverage stage last
+  // holders by entry, the coverage stage last
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
       logic w;
       w = load_start_q[5] ^ bank[0];
       cap_stage[bank] = out_held_i[bank] | (out_write_i ? '0 : out_last_i[bank]) |
           ((load_q && !load_finish) ? load_ways_q[w] : '0);
-      for (int k = 0; k < PQ_DEPTH; k++) begin
-        logic [PTR_W-1:0] at;
+      for (int e = 0; e < PQ_DEPTH; e++) begin
         logic live;
-        at = pq_rd_q + PTR_W'(k);
-        w = pq_q[at].start[5] ^ bank[0];
-        live = (COUNT_W'(k) < pq_count_q) && pq_q[at].read[w];
-        rec_out[k][bank] = live ? (pq_q[at].ways[w] & ~pq_q[at].cap[w]) : '0;
-        rec_cap[k][bank] = live ? (pq_q[at].ways[w] & pq_q[at].cap[w]) : '0;
+        w = pq_q[e].start[5] ^ bank[0];
+        live = pq_live[e] && pq_q[e].read[w];
+        rec_out[e][bank] = live ? (pq_q[e].ways[w] & ~pq_q[e].cap[w]) : '0;
+        rec_cap[e][bank] = live ? (pq_q[e].ways[w] & pq_q[e].cap[w]) : '0;
       end
       w = t2_start_q[5] ^ bank[0];
       rec_out[PQ_DEPTH][bank] = (t2_valid_q && t2_read_q[w]) ? (t2_match_q[w] & ~t2_cap_q[w]) : '0;
       rec_cap[PQ_DEPTH][bank] = (t2_valid_q && t2_read_q[w]) ? (t2_match_q[w] & t2_cap_q[w]) : '0;
-      out_hold[bank] = '0;
-      cap_hold[bank] = cap_stage[bank];
-      for (int k = 0; k <= PQ_DEPTH; k++) begin
-        out_hold[bank] = out_hold[bank] | rec_out[k][bank];
-        cap_hold[bank] = cap_hold[bank] | rec_cap[k][bank];
-      end
+      out_hold[bank] = ((rec_out[0][bank] | rec_out[1][bank]) |
+                        (rec_out[2][bank] | rec_out[3][bank])) | rec_out[PQ_DEPTH][bank];
+      cap_hold[bank] = ((rec_cap[0][bank] | rec_cap[1][bank]) |
+                        (rec_cap[2][bank] | rec_cap[3][bank])) |
+          (rec_cap[PQ_DEPTH][bank] | cap_stage[bank]);
     end
   end
 
@@ -500,67 +525,83 @@ module nfe_uoc_decide
 
   // the oldest pending block that could hit and lacks a window's data reads it. Older holders of
   // another row in a macro output hold it back. Younger holders of another row lose their read and
-  // read again later, so that no younger block keeps an older one from its read or its capture
-  logic late_want;
-  logic [PTR_W-1:0] late_slot;
-  logic [PTR_W-1:0] late_pos;
-  way_mask_t [1:0] late_ways;
+  // read again later, so that no younger block keeps an older one from its read or its capture.
+  // Every entry works out its read as if it were that block, and the oldest one is picked last
+  logic [PQ_DEPTH-1:0] want;
+  logic [PQ_DEPTH-1:0] late_sel;
+  logic [PQ_DEPTH-1:0][1:0] entry_windows;
+  way_mask_t [PQ_DEPTH-1:0][1:0] entry_ways;
+  logic [PQ_DEPTH-1:0][1:0][DATA_ROW_W-1:0] entry_row;
+  way_mask_t [PQ_DEPTH-1:0][1:0] entry_older_out;
+  way_mask_t [PQ_DEPTH-1:0][1:0] entry_cap;
+  way_mask_t [PQ_DEPTH-1:0][1:0] entry_out;
+  way_mask_t [PQ_DEPTH-1:0][1:0] entry_read;
+  logic [PQ_DEPTH-1:0] entry_blocked;
   logic [1:0][DATA_ROW_W-1:0] late_row;
-  logic [1:0] late_windows;
+  way_mask_t [1:0] late_ways;
   way_mask_t [1:0] late_cap;
-  way_mask_t [1:0] late_out;
   way_mask_t [1:0] late_read;
-  way_mask_t [1:0] out_older;
-  logic late_blocked;
   logic late_go;
+  logic [PQ_DEPTH-1:0] younger;
   logic [PQ_DEPTH:0][1:0] lose;
 
   always_comb begin
-    late_want = 1'b0;
-    late_slot = pq_rd_q;
-    late_pos  = '0;
-    for (int k = PQ_DEPTH - 1; k >= 0; k--) begin
-      logic [PTR_W-1:0] at;
-      at = pq_rd_q + PTR_W'(k);
-      if ((COUNT_W'(k) < pq_count_q) && (pq_q[at].hit != '0) && !pq_q[at].gone &&
-          !pq_q[at].fault &&
-          (((pq_q[at].ways[0] != '0) && !pq_q[at].read[0]) ||
-           ((pq_q[at].ways[1] != '0) && !pq_q[at].read[1]))) begin
-        late_want = 1'b1;
-        late_slot = at;
-        late_pos  = PTR_W'(k);
+    for (int e = 0; e < PQ_DEPTH; e++) begin
+      for (int w = 0; w < 2; w++) begin
+        entry_windows[e][w] = (pq_q[e].ways[w] != '0) && !pq_q[e].read[w];
+      end
+      want[e] = pq_live[e] && (pq_q[e].hit != '0) && !pq_q[e].gone && !pq_q[e].fault &&
+          (entry_windows[e] != '0);
+    end
+
+    for (int e = 0; e < PQ_DEPTH; e++) late_sel[e] = want[e] && ((want & pq_older[e]) == '0);
+
+    for (int e = 0; e < PQ_DEPTH; e++) begin
+      entry_blocked[e] = 1'b0;
+      for (int bank = 0; bank < 2; bank++) begin
+        logic w;
+        w = pq_q[e].start[5] ^ bank[0];
+        entry_ways[e][bank] = entry_windows[e][w] ? pq_q[e].ways[w] : '0;
+        entry_row[e][bank] = DATA_ROW_W'(pq_q[e].set[w][SET_W-1:1]);
+        entry_older_out[e][bank] = '0;
+        for (int f = 0; f < PQ_DEPTH; f++) begin
+          entry_older_out[e][bank] |= pq_older[e][f] ? rec_out[f][bank] : '0;
+        end
+        for (int way = 0; way < WAYS; way++) begin
+          entry_cap[e][bank][way] = entry_ways[e][bank][way] && cap_hold[bank][way] &&
+              !entry_older_out[e][bank][way] && (cap_row_q[bank][way] == entry_row[e][bank]);
+          entry_out[e][bank][way] = entry_ways[e][bank][way] && !entry_cap[e][bank][way] &&
+              out_hold[bank][way] && (out_row_q[bank][way] == entry_row[e][bank]);
+        end
+        entry_read[e][bank] = entry_ways[e][bank] & ~entry_cap[e][bank] & ~entry_out[e][bank];
+        if ((entry_read[e][bank] & entry_older_out[e][bank] & ~capture[bank]) != '0) begin
+          entry_blocked[e] = 1'b1;
+        end
       end
     end
-    for (int w = 0; w < 2; w++) begin
-      late_windows[w] = late_want && (pq_q[late_slot].ways[w] != '0) && !pq_q[late_slot].read[w];
-    end
-    late_blocked = 1'b0;
-    for (int bank = 0; bank < 2; bank++) begin
-      logic w;
-      w = pq_q[late_slot].start[5] ^ bank[0];
-      late_ways[bank] = late_windows[w] ? pq_q[late_slot].ways[w] : '0;
-      late_row[bank] = DATA_ROW_W'(pq_q[late_slot].set[w][SET_W-1:1]);
-      out_older[bank] = '0;
-      for (int k = 0; k < PQ_DEPTH; k++) begin
-        if (PTR_W'(k) < late_pos) out_older[bank] = out_older[bank] | rec_out[k][bank];
-      end
-      for (int way = 0; way < WAYS; way++) begin
-        late_cap[bank][way] = late_ways[bank][way] && cap_hold[bank][way] &&
-            !out_older[bank][way] && (cap_row_q[bank][way] == late_row[bank]);
-        late_out[bank][way] = late_ways[bank][way] && !late_cap[bank][way] &&
-            out_hold[bank][way] && (out_row_q[bank][way] == late_row[bank]);
-      end
-      late_read[bank] = late_ways[bank] & ~late_cap[bank] & ~late_out[bank];
-      if ((late_read[bank] & out_older[bank] & ~capture[bank]) != '0) late_blocked = 1'b1;
+
+    // one-hot select of the oldest
+    late_go   = ((late_sel & ~entry_blocked) != '0);
+    late_row  = '0;
+    late_ways = '0;
+    late_cap  = '0;
+    late_read = '0;
+    for (int e = 0; e < PQ_DEPTH; e++) begin
+      late_row |= late_sel[e] ? entry_row[e] : '0;
+      late_ways |= late_sel[e] ? entry_ways[e] : '0;
+      late_cap |= late_sel[e] ? entry_cap[e] : '0;
+      late_read |= late_sel[e] ? entry_read[e] : '0;
     end
   end
 
-  assign late_go = late_want && !late_blocked;
-
   always_comb begin
+    for (int e = 0; e < PQ_DEPTH; e++) begin
+      younger[e] = 1'b0;
+      for (int f = 0; f < PQ_DEPTH; f++) younger[e] |= late_sel[f] && pq_older[e][f];
+    end
     for (int k = 0; k <= PQ_DEPTH; k++) begin
       for (int bank = 0; bank < 2; bank++) begin
-        lose[k][bank] = late_go && ((k == PQ_DEPTH) || (PTR_W'(k) > late_pos)) &&
+        lose[k][bank] = late_go && ((k == PQ_DEPTH) || younger[k]) &&
             (((rec_out[k][bank] & late_read[bank]) != '0) ||
              ((rec_cap[k][bank] & late_ways[bank] & ~late_cap[bank]) != '0));
       end
@@ -570,35 +611,55 @@ module nfe_uoc_decide
 
   // the launch shares a register or output held with its row, and reads the other ways of a window
   // when their outputs are free or captured in this cycle. It shares a register only while no
-  // block waits on that macro's output, which would otherwise wait behind a younger holder
+  // block waits on that macro's output, which would otherwise wait behind a younger holder. The
+  // way masks come from the holders and the row alone, and the tag match is applied last
+  way_mask_t [1:0] share_cap;
+  way_mask_t [1:0] share_out;
+  way_mask_t [1:0] need_read;
+  way_mask_t [1:0] read_stall;
   way_mask_t [1:0] early_cap;
   way_mask_t [1:0] early_out;
   way_mask_t [1:0] early_read;
   logic [1:0] early_blocked;
+  logic launch;
+
+  assign launch = lookup.read && !late_go;
 
   always_comb begin
     for (int w = 0; w < 2; w++) begin
       logic bank;
       bank = lookup.read_start[5] ^ w[0];
       for (int way = 0; way < WAYS; way++) begin
-        early_cap[w][way] = early_match[w][way] && cap_hold[bank][way] && !out_hold[bank][way] &&
+        share_cap[w][way] = cap_hold[bank][way] && !out_hold[bank][way] &&
             (cap_row_q[bank][way] == early_row[bank]);
-        early_out[w][way] = early_match[w][way] && !early_cap[w][way] && out_hold[bank][way] &&
+        share_out[w][way] = !share_cap[w][way] && out_hold[bank][way] &&
             (out_row_q[bank][way] == early_row[bank]);
       end
-      early_read[w] = early_match[w] & ~early_cap[w] & ~early_out[w];
-      early_blocked[w] = (early_read[w] & out_hold[bank] & ~capture[bank]) != '0;
-      early_go[w] = lookup.read && !late_go && (early_match[w] != '0) && !early_blocked[w];
+      need_read[w] = ~share_cap[w] & ~share_out[w];
+      read_stall[w] = need_read[w] & out_hold[bank] & ~capture[bank];
+
+      early_cap[w] = early_match[w] & share_cap[w];
+      early_out[w] = early_match[w] & share_out[w];
+      early_read[w] = early_match[w] & need_read[w];
+      early_blocked[w] = ((early_match[w] & read_stall[w]) != '0);
+      early_go[w] = launch && (early_match[w] != '0) && !early_blocked[w];
       early_cap_next[w] = early_go[w] ? (early_cap[w] | (early_out[w] & capture[bank])) : '0;
     end
   end
 
+  // the late read wins over the launch
   for (genvar bank = 0; bank < 2; bank++) begin : g_read
     logic w;
 
     assign w = lookup.read_start[5] ^ bank[0];
     assign rd_row_o[bank] = late_go ? late_row[bank] : early_row[bank];
-    assign rd_en_o[bank] = late_go ? late_read[bank] : (early_go[w] ? early_read[w] : '0);
+    assign rd_en_o[bank] = (late_go ? late_read[bank] : '0) |
+        ((launch && !early_blocked[w]) ? early_read[w] : '0);
+
+    // busy covers every macro that the late read or the launch would read, blocked or not, which
+    // keeps the tag match off the reduction over the ways. The build only uses it to hold a write
+    assign data_busy_o[bank] = out_hold[bank] | late_read[bank] |
+        (lookup.read ? early_read[w] : '0);
   end
 
   always_ff @(posedge clk_i) begin
@@ -635,10 +696,10 @@ module nfe_uoc_decide
         for (int w = 0; w < 2; w++) begin
           logic bank;
           bank = pq_q[e].start[5] ^ w[0];
-          if (late_go && (late_slot == PTR_W'(e)) && late_windows[w]) begin
+          if (late_go && late_sel[e] && entry_windows[e][w]) begin
             pq_q[e].read[w] <= 1'b1;
-            pq_q[e].cap[w]  <= late_cap[bank] | (late_out[bank] & capture[bank]);
-          end else if (lose[PTR_W'(PTR_W'(e)-pq_rd_q)][bank]) begin
+            pq_q[e].cap[w]  <= entry_cap[e][bank] | (entry_out[e][bank] & capture[bank]);
+          end else if (lose[e][bank]) begin
             pq_q[e].read[w] <= 1'b0;
             pq_q[e].cap[w]  <= '0;
           end else if (pq_q[e].read[w]) begin
@@ -828,8 +889,7 @@ module nfe_uoc_decide
     assign clr_ways_o[2+w] = data_clr_ways_q[w];
   end
 
-  assign data_busy_o = rd_en_o | out_hold;
-  assign capture_o   = capture;
+  assign capture_o = capture;
 
   // lines that the coverage stage, the pending blocks and the hit being loaded will read
   always_comb begin
