@@ -25,6 +25,17 @@ module nfe_uoc_cover
 
   localparam int unsigned BOTH = 2 * WIN_PARCELS;
 
+  // running count of the set bits below each position, as a parallel prefix
+  function automatic logic [BOTH-1:0][BLOCK_UOP_W-1:0] count_below(logic [BOTH-1:0] bits);
+    logic [BOTH-1:0][BLOCK_UOP_W-1:0] sum;
+    for (int p = 0; p < BOTH; p++) sum[p] = BLOCK_UOP_W'(bits[p]);
+    for (int span = 1; span < BOTH; span = span * 2) begin
+      for (int p = BOTH - 1; p >= span; p--) sum[p] = sum[p] + sum[p-span];
+    end
+    count_below[0] = '0;
+    for (int p = 1; p < BOTH; p++) count_below[p] = sum[p-1];
+  endfunction
+
   // chain of each window, from every matching line; a parity error makes the block miss at the end
   // rather than take its lines out here, which keeps the parity trees off the chain
   logic [1:0][WIN_PARCELS-1:0] starts;
@@ -36,6 +47,8 @@ module nfe_uoc_cover
   logic [1:0][WIN_PARCELS-1:0] held;
   logic [1:0][WIN_PARCELS-1:0][SLOT_W-1:0] owner;
   logic [1:0][WIN_PARCELS-1:0][SLOT_W-1:0] slot;
+  logic [1:0][WAYS-1:0][BOTH-1:0][BLOCK_UOP_W-1:0] below;
+  logic [1:0][2*WIN_PARCELS-1:0] beyond;
 
   always_comb begin
     for (int window = 0; window < 2; window++) begin
@@ -49,10 +62,24 @@ module nfe_uoc_cover
     end
   end
 
+  // slots of the starts in each line, and how far each chain reaches (next > t) without the
+  // maximum over the lines, which the picks would otherwise wait for
   always_comb begin
-    logic [SLOT_W-1:0] below;
-    below = '0;
-    held  = '0;
+    for (int window = 0; window < 2; window++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        below[window][way] = count_below(BOTH'(tag_i[window][way].starts));
+      end
+      for (int t = 0; t < 2 * WIN_PARCELS; t++) begin
+        beyond[window][t] = 1'b0;
+        for (int way = 0; way < WAYS; way++) begin
+          beyond[window][t] |= match_i[window][way] && (tag_i[window][way].next > NEXT_W'(t));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    held = '0;
     for (int window = 0; window < 2; window++) begin
       starts[window] = '0;
       cont[window]   = '0;
@@ -82,12 +109,10 @@ module nfe_uoc_cover
               bkind[window][p] = br_kind_e'(bkind[window][p] | meta_i[window][way].bkind[p]);
             end
           end
-          below = '0;
           for (int p = 0; p < WIN_PARCELS; p++) begin
             if (tag_i[window][way].starts[p]) begin
               owner[window][p] = owner[window][p] | SLOT_W'(way);
-              slot[window][p] = slot[window][p] | below;
-              below = below + SLOT_W'(1);
+              slot[window][p]  = slot[window][p] | below[window][way][p][SLOT_W-1:0];
             end
           end
         end
@@ -104,6 +129,7 @@ module nfe_uoc_cover
   for (genvar entry = 0; entry < 2; entry++) begin : g_entry
     logic [PARCEL_W-1:0] from;
     logic [PARCEL_W-1:0] join_at;
+    logic [WIN_PARCELS-1:0] joined;
     logic [BOTH-1:0] take;
     logic [BOTH-1:0][BLOCK_UOP_W-1:0] rank;
     logic [WIN_PARCELS-1:0] end_fit;
@@ -119,31 +145,30 @@ module nfe_uoc_cover
 
     // micro-ops of the block in order, up to the last parcel of both windows; a later end only
     // keeps a prefix of them
+    // a parcel of the second window is past the join when the first chain ends in [16, 16 + p]
     always_comb begin
       for (int p = 0; p < WIN_PARCELS; p++) begin
+        joined[p] = from[4] || (beyond[0][WIN_PARCELS-1] && !beyond[0][WIN_PARCELS+p]);
         take[p] = starts[0][p] && (PARCEL_W'(p) >= from);
-        take[p+WIN_PARCELS] = starts[1][p] && (PARCEL_W'(p) >= join_at);
+        take[p+WIN_PARCELS] = starts[1][p] && joined[p];
       end
     end
 
-    always_comb begin
-      logic [BLOCK_UOP_W-1:0] running;
-      running = '0;
-      for (int p = 0; p < BOTH; p++) begin
-        rank[p] = running;
-        running = running + BLOCK_UOP_W'(take[p]);
-      end
-    end
+    assign rank = count_below(take);
 
+    // the ranks of the taken parcels are distinct, so every pick is an OR of one-hot terms
     always_comb begin
       for (int k = 0; k < BLOCK_UOPS; k++) begin
         pick_o[entry][k] = '0;
         for (int p = 0; p < BOTH; p++) begin
+          logic hot;
+          hot = 1'b0;
           if (take[p] && (rank[p] == BLOCK_UOP_W'(k))) begin
-            pick_o[entry][k].parcel = PARCEL_W'(p);
-            pick_o[entry][k].way = owner[p/WIN_PARCELS][p%WIN_PARCELS];
-            pick_o[entry][k].slot = slot[p/WIN_PARCELS][p%WIN_PARCELS];
+            hot = 1'b1;
           end
+          pick_o[entry][k].parcel |= hot ? PARCEL_W'(p) : '0;
+          pick_o[entry][k].way |= hot ? owner[p/WIN_PARCELS][p%WIN_PARCELS] : '0;
+          pick_o[entry][k].slot |= hot ? slot[p/WIN_PARCELS][p%WIN_PARCELS] : '0;
         end
       end
     end
