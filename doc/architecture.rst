@@ -775,8 +775,9 @@ An append first fills the free slots of the chain's last line and only then
 takes new ways. The data macros have no write mask, so the line is rewritten
 whole. Two cycles before the write the build reads the line through the port
 of its macro, which it may use only when no lookup reads that macro in the
-cycle and no block still needs its output (the macros that
-``nfe_uoc_decide`` marks busy). In the next cycle it registers the stored
+cycle and no block still needs its output. ``nfe_uoc_decide`` marks these
+macros busy, together with every macro that a lookup would read in the cycle
+but is held back from. In the next cycle it registers the stored
 micro-ops from the macro output, so that no macro output reaches a write in
 the same cycle. The write then takes the stored micro-ops from that register
 into their old slots and puts the new ones behind them. The
