@@ -483,6 +483,11 @@ module nfe_uoc_decide
     end
   end
 
+  // the holder ORs below are written out for four pending entries
+  if (PQ_DEPTH != 4) begin : g_depth_check
+    $error("nfe_uoc_decide: the holder ORs take exactly four pending entries");
+  end
+
   // holders by entry, the coverage stage last
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
