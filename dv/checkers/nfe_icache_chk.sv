@@ -59,6 +59,15 @@ module nfe_icache_chk
     input logic [1:0] f2_data_bad_i,
     input logic [1:0][IC_WAYS-1:0] f2_tag_error_i,
     input logic [1:0][IC_WAYS-1:0] f2_hits_i,
+    input logic f2_clean_both_i,
+    input logic install_replace_i,
+    input logic lookup_valid_i,
+    input logic lookup_fault_i,
+    input logic lookup_line_cross_i,
+    input logic [1:0][IC_SET_W-1:0] lookup_line_set_i,
+    input logic [1:0][IC_WAY_W-1:0] lookup_line_way_i,
+    input logic [1:0][IC_SET_W-1:0] f2_line_set_i,
+    input logic [1:0][IC_WAY_W-1:0] f2_line_way_i,
     input logic next_valid_i,
     input logic [15:0] next_parcel_i,
     input logic [15:0] f2_first_parcel_i,
@@ -221,6 +230,21 @@ module nfe_icache_chk
   assert property (@(posedge clk_i) disable iff (rst_i)
     next_valid_i |-> out_push_i && !f2_fault_i && (out_count_i == OUT_COUNT_W'(1)) &&
         (next_parcel_i == f2_first_parcel_i));
+
+  next_valid_both :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    next_valid_i == ((out_count_i == OUT_COUNT_W'(1)) && !redirect_valid_i && f2_clean_both_i));
+
+  // the port copies of the final-end select agree with the queue side
+  lookup_follows_push :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    lookup_valid_i == out_push_i && lookup_fault_i == f2_fault_i &&
+        lookup_line_cross_i == f2_cross_i && lookup_line_set_i == f2_line_set_i &&
+        lookup_line_way_i == f2_line_way_i);
+
+  inval_follows_drop :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    inval_valid_i == (fence_i || install_replace_i || drop_valid_i));
 
   parity_drop_reported :
   assert property (@(posedge clk_i) disable iff (rst_i)
@@ -387,6 +411,16 @@ bind nfe_icache nfe_icache_chk #(
     .f2_data_bad_i(f2_result_data_bad[f2_cross]),
     .f2_tag_error_i(f2_result_tag_error[f2_cross]),
     .f2_hits_i(f2_hits),
+    .f2_clean_both_i(f2_result[0].done && !f2_result[0].fault && f2_result[1].done &&
+                     !f2_result[1].fault),
+    .install_replace_i(install_replace),
+    .lookup_valid_i(uoc_lookup.valid),
+    .lookup_fault_i(uoc_lookup.fault),
+    .lookup_line_cross_i(uoc_lookup.line_cross),
+    .lookup_line_set_i(uoc_lookup.line_set),
+    .lookup_line_way_i(uoc_lookup.line_way),
+    .f2_line_set_i(f2_out.line_set),
+    .f2_line_way_i(f2_out.line_way),
     .next_valid_i(blk.next_valid),
     .next_parcel_i(blk.next_parcel),
     .f2_first_parcel_i(f2_out.data[15:0]),

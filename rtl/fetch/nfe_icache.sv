@@ -52,7 +52,7 @@ module nfe_icache
     logic [IC_WAY_W-1:0] index;
     index = '0;
     for (int w = 0; w < IC_WAYS; w++) begin
-      if (onehot[w]) index = index | IC_WAY_W'(w);
+      index = index | ({IC_WAY_W{onehot[w]}} & IC_WAY_W'(w));
     end
     return index;
   endfunction
@@ -190,10 +190,7 @@ module nfe_icache
 
   // line replacement, parity drops and fence.i go to the micro-op cache in the same cycle; set
   // and way count only without fence.i, so the late drop does not select them
-  assign inval.valid = fence_i || install_replace || drop_valid;
-  assign inval.all   = fence_i;
-  assign inval.set   = install_replace ? install_set : drop_set;
-  assign inval.way   = install_replace ? install_way : drop_way;
+  assign inval.all = fence_i;
 
   // blocks taken from the ftq and not yet handed on
   pend_t [1:0] pend_peek;
@@ -426,12 +423,9 @@ module nfe_icache
       first_bad  = 1'b0;
       second_bad = 1'b0;
       for (int w = 0; w < IC_WAYS; w++) begin
-        if (f2_hits[0][w] && read_error[w][f2_start_q[5]]) first_bad = 1'b1;
-        if (f2_start_q[5]) begin
-          if (two_lines && f2_hits[1][w] && read_error[w][0]) second_bad = 1'b1;
-        end else begin
-          if (f2_hits[0][w] && read_error[w][1]) second_bad = 1'b1;
-        end
+        first_bad = first_bad || (f2_hits[0][w] && read_error[w][f2_start_q[5]]);
+        second_bad = second_bad || (f2_start_q[5] ?
+            (two_lines && f2_hits[1][w] && read_error[w][0]) : (f2_hits[0][w] && read_error[w][1]));
       end
       f2_result_data_bad[crossing][0] = first_bad || (!f2_start_q[5] && second_bad);
       f2_result_data_bad[crossing][1] = f2_start_q[5] && second_bad;
@@ -523,6 +517,40 @@ module nfe_icache
   assign drop_valid = drop_request && !fence_i && !install_replace;
   assign drop_way = f2_result[f2_cross].drop_way;
 
+  // The ports that follow the final end are answered for each crossing, and f2_cross selects
+  // the answer right at the port. The lookup valid keeps off out_push, which also drives the
+  // output queue, and the install replacement stays outside the select because it is late too.
+  typedef struct packed {
+    logic lookup_valid;
+    logic lookup_fault;
+    logic [IC_SET_W-1:0] line_set;
+    logic [IC_WAY_W-1:0] line_way;
+    logic drop;
+    logic [IC_SET_W-1:0] drop_set;
+    logic [IC_WAY_W-1:0] drop_way;
+  } port_t;
+
+  port_t [1:0] port_at;
+  port_t port;
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      port_at[c].lookup_valid = f2_result[c].done && !flush;
+      port_at[c].lookup_fault = f2_result[c].fault;
+      port_at[c].line_set = (c == 1) ? f2_set_next : f2_set;
+      port_at[c].line_way = f2_way[c];
+      port_at[c].drop = f2_result[c].drop;
+      port_at[c].drop_set = f2_result[c].drop_next ? f2_set_next : f2_set;
+      port_at[c].drop_way = f2_result[c].drop_way;
+    end
+  end
+
+  assign port = f2_cross ? port_at[1] : port_at[0];
+
+  assign inval.valid = fence_i || install_replace || port.drop;
+  assign inval.set = install_replace ? install_set : port.drop_set;
+  assign inval.way = install_replace ? install_way : port.drop_way;
+
   // way select and alignment of the block to its first parcel
   logic [HALF_W-1:0] half_first;
   logic [HALF_W-1:0] half_second;
@@ -533,12 +561,9 @@ module nfe_icache
     half_first  = '0;
     half_second = '0;
     for (int w = 0; w < IC_WAYS; w++) begin
-      if (f2_hits[0][w]) half_first = half_first | read_data[w][f2_start_q[5]];
-      if (f2_start_q[5]) begin
-        if (f2_hits[1][w]) half_second = half_second | read_data[w][0];
-      end else begin
-        if (f2_hits[0][w]) half_second = half_second | read_data[w][1];
-      end
+      half_first = half_first | ({HALF_W{f2_hits[0][w]}} & read_data[w][f2_start_q[5]]);
+      half_second = half_second | (f2_start_q[5] ? ({HALF_W{f2_hits[1][w]}} & read_data[w][0]) :
+          ({HALF_W{f2_hits[0][w]}} & read_data[w][1]));
     end
     window = {half_second, half_first};
 
@@ -575,18 +600,20 @@ module nfe_icache
   // the tag stage in the next cycle; a block that reads again is looked up again
   assign uoc_lookup.read = launch;
   assign uoc_lookup.read_start = launch_start;
-  assign uoc_lookup.valid = out_push;
+  assign uoc_lookup.valid = port.lookup_valid;
   assign uoc_lookup.ftq_idx = f2_idx_q;
   assign uoc_lookup.start = f2_start_q;
   assign uoc_lookup.pred = ftq_rd.pred;
-  assign uoc_lookup.fault = f2_fault;
+  assign uoc_lookup.fault = port.lookup_fault;
   assign uoc_lookup.translated = translate;
   assign uoc_lookup.asid = csr.satp[59:44];
   assign uoc_lookup.level = itlb_fetch.level;
   assign uoc_lookup.global_page = itlb_fetch.global_page;
   assign uoc_lookup.line_cross = f2_cross;
-  assign uoc_lookup.line_set = f2_out.line_set;
-  assign uoc_lookup.line_way = f2_out.line_way;
+  assign uoc_lookup.line_set[0] = f2_set;
+  assign uoc_lookup.line_way[0] = f2_way[0];
+  assign uoc_lookup.line_set[1] = port.line_set;
+  assign uoc_lookup.line_way[1] = port.line_way;
 
   assign ftq_rd.idx = f2_idx_q;
 
@@ -704,20 +731,24 @@ module nfe_icache
   // The first parcel of the block in the tag stage goes to nfe_align while the head is the only
   // block ahead of it, so that a straddler of the head completes in the cycle the head leaves.
   // The parcel is selected per way before the hit. It counts only for a block that is a clean hit
-  // both as one line and as two, which keeps the final end off this path.
+  // both as one line and as two, built from the hits, parity and translation rather than from
+  // f2_result, which keeps this load off the nets that the final end selects.
   logic [15:0] next_parcel;
+  logic f2_clean;
 
   always_comb begin
     next_parcel = '0;
     for (int w = 0; w < IC_WAYS; w++) begin
-      if (f2_hits[0][w]) begin
-        next_parcel = next_parcel | read_data[w][f2_start_q[5]][{f2_start_q[4:1], 4'b0}+:16];
-      end
+      next_parcel = next_parcel | ({16{f2_hits[0][w]}} &
+          read_data[w][f2_start_q[5]][{f2_start_q[4:1], 4'b0}+:16]);
     end
   end
 
-  assign blk.next_valid = (out_count_q == OUT_CNT_W'(1)) && !flush &&
-      f2_result[0].done && !f2_result[0].fault && f2_result[1].done && !f2_result[1].fault;
+  assign f2_clean = f2_valid_q && !f2_wide_q && itlb_fetch.hit && !itlb_fetch.fault &&
+      (f2_tag_bad[0] == '0) && !f2_blocked_hit[0] && f2_hit[0] && (f2_result_data_bad == '0) &&
+      (!f2_may_cross || ((f2_tag_bad[1] == '0) && !f2_blocked_hit[1] && f2_hit[1]));
+
+  assign blk.next_valid = (out_count_q == OUT_CNT_W'(1)) && !flush && f2_clean;
   assign blk.next_parcel = next_parcel;
 
   // prefetch
