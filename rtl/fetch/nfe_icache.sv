@@ -33,11 +33,12 @@ module nfe_icache
     ftq_idx_t ftq_idx;
     vaddr_t start;
     logic [BLOCK_BITS-1:0] data;
-    logic fault;
     logic wide;
-    logic [CAUSE_W-1:0] cause;
-    logic [OFF_W-1:0] fault_off;
-    logic [1:0][IC_SET_W-1:0] line_set;
+    logic crosses;
+    logic [1:0] fault;
+    logic [1:0][CAUSE_W-1:0] cause;
+    logic [1:0][OFF_W-1:0] fault_off;
+    logic [IC_SET_W-1:0] line_set;
     logic [1:0][IC_WAY_W-1:0] line_way;
   } out_t;
 
@@ -203,6 +204,8 @@ module nfe_icache
   logic f2_valid_q;
   ftq_idx_t f2_idx_q;
   vaddr_t f2_start_q;
+  logic [IC_SET_W-1:0] f2_set_next_q;
+  logic [OFF_W-1:0] f2_end_limit_q;
   logic f2_wide_q;
   logic [1:0][IC_WAYS-1:0] f2_row_valid_q;
   logic [1:0][IC_WAYS-1:0][PPN_W-1:0] f2_row_tag_q;
@@ -321,6 +324,8 @@ module nfe_icache
       f2_valid_q <= 1'b0;
       f2_idx_q <= '0;
       f2_start_q <= '0;
+      f2_set_next_q <= '0;
+      f2_end_limit_q <= '0;
       f2_wide_q <= 1'b0;
       f2_row_valid_q <= '0;
       f2_blocked_q <= '0;
@@ -330,6 +335,8 @@ module nfe_icache
       f2_valid_q <= f2_next;
       f2_idx_q <= launch_idx;
       f2_start_q <= launch_start;
+      f2_set_next_q <= launch_start[11:6] + IC_SET_W'(1);
+      f2_end_limit_q <= ~launch_start[4:1];
       f2_wide_q <= launch_wide;
       f2_row_valid_q <= row_valid;
       f2_blocked_q <= install_ways;
@@ -358,7 +365,7 @@ module nfe_icache
 
   assign f2_ppn = itlb_fetch.ppn;
   assign f2_set = f2_start_q[11:6];
-  assign f2_set_next = f2_set + IC_SET_W'(1);
+  assign f2_set_next = f2_set_next_q;
   assign f2_line[0] = {f2_ppn, f2_set};
   assign f2_line[1] = {f2_ppn, f2_set_next};
 
@@ -379,11 +386,12 @@ module nfe_icache
 
   // The final end reaches the tag stage late, through the s1 bypass of the ftq read port. The
   // stage is therefore resolved for a block that stays in its line and for one that crosses,
-  // and f2_cross picks one answer at the end.
+  // and f2_cross picks one answer at the end. A block from the upper half of a line crosses
+  // when its end passes the registered limit, the parcels left in the line less one.
   logic f2_may_cross;
 
   assign f2_may_cross = f2_start_q[5] && (f2_set != '1);
-  assign f2_cross = f2_may_cross && (({1'b0, f2_start_q[5:1]} + 6'(ftq_rd.pred.end_off)) >= 6'd32);
+  assign f2_cross = f2_may_cross && (ftq_rd.pred.end_off > f2_end_limit_q);
 
   typedef struct packed {
     logic done;
@@ -503,23 +511,19 @@ module nfe_icache
   logic [1:0] f2_miss;
   logic drop_request;
   logic f2_fault;
-  logic [CAUSE_W-1:0] f2_cause;
-  logic [OFF_W-1:0] f2_fault_off;
 
   assign f2_done = f2_result[f2_cross].done;
   assign f2_miss = f2_result[f2_cross].miss;
   assign drop_request = f2_result[f2_cross].drop;
   assign drop_set = f2_result[f2_cross].drop_next ? f2_set_next : f2_set;
   assign f2_fault = f2_result[f2_cross].fault;
-  assign f2_cause = f2_result[f2_cross].cause;
-  assign f2_fault_off = f2_result[f2_cross].fault_off;
 
   assign drop_valid = drop_request && !fence_i && !install_replace;
   assign drop_way = f2_result[f2_cross].drop_way;
 
   // The ports that follow the final end are answered for each crossing, and f2_cross selects
-  // the answer right at the port. The lookup valid keeps off out_push, which also drives the
-  // output queue, and the install replacement stays outside the select because it is late too.
+  // the answer right at the port. The install replacement stays outside the select because it is
+  // late too.
   typedef struct packed {
     logic lookup_valid;
     logic lookup_fault;
@@ -570,15 +574,25 @@ module nfe_icache
     f2_out.ftq_idx = f2_idx_q;
     f2_out.start = f2_start_q;
     f2_out.data = BLOCK_BITS'(window >> {f2_start_q[4:1], 4'b0});
-    f2_out.fault = f2_fault;
     f2_out.wide = f2_wide_q;
-    f2_out.cause = f2_cause;
-    f2_out.fault_off = f2_fault_off;
-    f2_out.line_set[0] = f2_set;
-    f2_out.line_way[0] = f2_way[0];
-    f2_out.line_set[1] = f2_cross ? f2_set_next : f2_set;
-    f2_out.line_way[1] = f2_cross ? f2_way[1] : f2_way[0];
+    f2_out.crosses = f2_cross;
+    for (int c = 0; c < 2; c++) begin
+      f2_out.fault[c] = f2_result[c].fault;
+      f2_out.cause[c] = f2_result[c].cause;
+      f2_out.fault_off[c] = f2_result[c].fault_off;
+    end
+    f2_out.line_set = f2_set;
+    f2_out.line_way = f2_way;
   end
+
+  // lines of the block as the final end decides
+  logic [1:0][IC_SET_W-1:0] f2_line_set;
+  logic [1:0][IC_WAY_W-1:0] f2_line_way;
+
+  assign f2_line_set[0] = f2_set;
+  assign f2_line_way[0] = f2_way[0];
+  assign f2_line_set[1] = port.line_set;
+  assign f2_line_way[1] = port.line_way;
 
   // pending blocks
   logic out_push;
@@ -610,10 +624,8 @@ module nfe_icache
   assign uoc_lookup.level = itlb_fetch.level;
   assign uoc_lookup.global_page = itlb_fetch.global_page;
   assign uoc_lookup.line_cross = f2_cross;
-  assign uoc_lookup.line_set[0] = f2_set;
-  assign uoc_lookup.line_way[0] = f2_way[0];
-  assign uoc_lookup.line_set[1] = port.line_set;
-  assign uoc_lookup.line_way[1] = port.line_way;
+  assign uoc_lookup.line_set = f2_line_set;
+  assign uoc_lookup.line_way = f2_line_way;
 
   assign ftq_rd.idx = f2_idx_q;
 
@@ -696,13 +708,16 @@ module nfe_icache
     end
   end
 
+  // The tag stage writes the slot behind the queue in every cycle it holds a block, and only the
+  // count takes out_push, which keeps the late final end off the enables of the entries. The
+  // crossing is kept with both answers and picked at the head for the same reason.
   always_ff @(posedge clk_i) begin
     out_t [OUT_DEPTH-1:0] entries;
     entries = out_q;
     if (out_pop) begin
       for (int i = 0; i < OUT_DEPTH - 1; i++) entries[i] = entries[i+1];
     end
-    if (out_push) entries[out_count_q-OUT_CNT_W'(out_pop)] = f2_out;
+    if (f2_valid_q) entries[out_count_q-OUT_CNT_W'(out_pop)] = f2_out;
     out_q <= entries;
   end
 
@@ -711,22 +726,29 @@ module nfe_icache
   // trap value, the full target for a lost one
   logic [PAGE_OFF_W-1:0] fault_page_off;
 
-  assign fault_page_off = out_q[0].start[PAGE_OFF_W-1:0] + PAGE_OFF_W'({out_q[0].fault_off, 1'b0});
+  logic head_cross;
+  logic [OFF_W-1:0] head_fault_off;
+
+  assign head_cross = out_q[0].crosses;
+  assign head_fault_off = out_q[0].fault_off[head_cross];
+  assign fault_page_off = out_q[0].start[PAGE_OFF_W-1:0] + PAGE_OFF_W'({head_fault_off, 1'b0});
 
   assign blk.valid = (out_count_q != '0) && !flush && !rst_i;
   assign blk.ftq_idx = out_q[0].ftq_idx;
   assign blk.start = out_q[0].start;
   assign blk.data = out_q[0].data;
-  assign blk.fault = out_q[0].fault;
-  assign blk.cause = out_q[0].cause;
-  assign blk.fault_off = out_q[0].fault_off;
+  assign blk.fault = out_q[0].fault[head_cross];
+  assign blk.cause = out_q[0].cause[head_cross];
+  assign blk.fault_off = head_fault_off;
   assign blk.fault_tval = {
     out_q[0].wide ? wide_high_q : {HIGH_W{out_q[0].start[VA_W-1]}},
     out_q[0].start[VA_W-1:PAGE_OFF_W],
     fault_page_off
   };
-  assign blk.line_set = out_q[0].line_set;
-  assign blk.line_way = out_q[0].line_way;
+  assign blk.line_set[0] = out_q[0].line_set;
+  assign blk.line_way[0] = out_q[0].line_way[0];
+  assign blk.line_set[1] = out_q[0].line_set + IC_SET_W'(head_cross);
+  assign blk.line_way[1] = out_q[0].line_way[head_cross];
 
   // The first parcel of the block in the tag stage goes to nfe_align while the head is the only
   // block ahead of it, so that a straddler of the head completes in the cycle the head leaves.
