@@ -362,6 +362,7 @@ module nfe_icache
   logic [1:0][IC_WAY_W-1:0] f2_way;
   line_t [1:0] f2_line;
   logic f2_cross;
+  logic port_cross;
 
   assign f2_ppn = itlb_fetch.ppn;
   assign f2_set = f2_start_q[11:6];
@@ -386,12 +387,14 @@ module nfe_icache
 
   // The final end reaches the tag stage late, through the s1 bypass of the ftq read port. The
   // stage is therefore resolved for a block that stays in its line and for one that crosses,
-  // and f2_cross picks one answer at the end. A block from the upper half of a line crosses
-  // when its end passes the registered limit, the parcels left in the line less one.
+  // and the crossing picks one answer at the end. It is computed twice, as a compare with the
+  // registered limit for the ports and as a sum for the queue, the misses and the drops, so that
+  // synthesis keeps the port copy apart and its fanout small.
   logic f2_may_cross;
 
   assign f2_may_cross = f2_start_q[5] && (f2_set != '1);
-  assign f2_cross = f2_may_cross && (ftq_rd.pred.end_off > f2_end_limit_q);
+  assign f2_cross = f2_may_cross && (({1'b0, f2_start_q[4:1]} + {1'b0, ftq_rd.pred.end_off}) >= 5'd16);
+  assign port_cross = f2_may_cross && (ftq_rd.pred.end_off > f2_end_limit_q);
 
   typedef struct packed {
     logic done;
@@ -549,7 +552,7 @@ module nfe_icache
     end
   end
 
-  assign port = f2_cross ? port_at[1] : port_at[0];
+  assign port = port_cross ? port_at[1] : port_at[0];
 
   assign inval.valid = fence_i || install_replace || port.drop;
   assign inval.set = install_replace ? install_set : port.drop_set;
@@ -585,14 +588,6 @@ module nfe_icache
     f2_out.line_way = f2_way;
   end
 
-  // lines of the block as the final end decides
-  logic [1:0][IC_SET_W-1:0] f2_line_set;
-  logic [1:0][IC_WAY_W-1:0] f2_line_way;
-
-  assign f2_line_set[0] = f2_set;
-  assign f2_line_way[0] = f2_way[0];
-  assign f2_line_set[1] = port.line_set;
-  assign f2_line_way[1] = port.line_way;
 
   // pending blocks
   logic out_push;
@@ -623,9 +618,9 @@ module nfe_icache
   assign uoc_lookup.asid = csr.satp[59:44];
   assign uoc_lookup.level = itlb_fetch.level;
   assign uoc_lookup.global_page = itlb_fetch.global_page;
-  assign uoc_lookup.line_cross = f2_cross;
-  assign uoc_lookup.line_set = f2_line_set;
-  assign uoc_lookup.line_way = f2_line_way;
+  assign uoc_lookup.line_cross = port_cross;
+  assign uoc_lookup.line_set = {port.line_set, f2_set};
+  assign uoc_lookup.line_way = {port.line_way, f2_way[0]};
 
   assign ftq_rd.idx = f2_idx_q;
 
