@@ -33,11 +33,12 @@ module nfe_icache
     ftq_idx_t ftq_idx;
     vaddr_t start;
     logic [BLOCK_BITS-1:0] data;
-    logic fault;
     logic wide;
-    logic [CAUSE_W-1:0] cause;
-    logic [OFF_W-1:0] fault_off;
-    logic [1:0][IC_SET_W-1:0] line_set;
+    logic crosses;
+    logic [1:0] fault;
+    logic [1:0][CAUSE_W-1:0] cause;
+    logic [1:0][OFF_W-1:0] fault_off;
+    logic [IC_SET_W-1:0] line_set;
     logic [1:0][IC_WAY_W-1:0] line_way;
   } out_t;
 
@@ -52,7 +53,7 @@ module nfe_icache
     logic [IC_WAY_W-1:0] index;
     index = '0;
     for (int w = 0; w < IC_WAYS; w++) begin
-      if (onehot[w]) index = index | IC_WAY_W'(w);
+      index = index | ({IC_WAY_W{onehot[w]}} & IC_WAY_W'(w));
     end
     return index;
   endfunction
@@ -190,10 +191,7 @@ module nfe_icache
 
   // line replacement, parity drops and fence.i go to the micro-op cache in the same cycle; set
   // and way count only without fence.i, so the late drop does not select them
-  assign inval.valid = fence_i || install_replace || drop_valid;
-  assign inval.all   = fence_i;
-  assign inval.set   = install_replace ? install_set : drop_set;
-  assign inval.way   = install_replace ? install_way : drop_way;
+  assign inval.all = fence_i;
 
   // blocks taken from the ftq and not yet handed on
   pend_t [1:0] pend_peek;
@@ -206,6 +204,8 @@ module nfe_icache
   logic f2_valid_q;
   ftq_idx_t f2_idx_q;
   vaddr_t f2_start_q;
+  logic [IC_SET_W-1:0] f2_set_next_q;
+  logic [OFF_W-1:0] f2_end_limit_q;
   logic f2_wide_q;
   logic [1:0][IC_WAYS-1:0] f2_row_valid_q;
   logic [1:0][IC_WAYS-1:0][PPN_W-1:0] f2_row_tag_q;
@@ -324,6 +324,8 @@ module nfe_icache
       f2_valid_q <= 1'b0;
       f2_idx_q <= '0;
       f2_start_q <= '0;
+      f2_set_next_q <= '0;
+      f2_end_limit_q <= '0;
       f2_wide_q <= 1'b0;
       f2_row_valid_q <= '0;
       f2_blocked_q <= '0;
@@ -333,6 +335,8 @@ module nfe_icache
       f2_valid_q <= f2_next;
       f2_idx_q <= launch_idx;
       f2_start_q <= launch_start;
+      f2_set_next_q <= launch_start[11:6] + IC_SET_W'(1);
+      f2_end_limit_q <= ~launch_start[4:1];
       f2_wide_q <= launch_wide;
       f2_row_valid_q <= row_valid;
       f2_blocked_q <= install_ways;
@@ -358,10 +362,11 @@ module nfe_icache
   logic [1:0][IC_WAY_W-1:0] f2_way;
   line_t [1:0] f2_line;
   logic f2_cross;
+  logic port_cross;
 
   assign f2_ppn = itlb_fetch.ppn;
   assign f2_set = f2_start_q[11:6];
-  assign f2_set_next = f2_set + IC_SET_W'(1);
+  assign f2_set_next = f2_set_next_q;
   assign f2_line[0] = {f2_ppn, f2_set};
   assign f2_line[1] = {f2_ppn, f2_set_next};
 
@@ -382,11 +387,14 @@ module nfe_icache
 
   // The final end reaches the tag stage late, through the s1 bypass of the ftq read port. The
   // stage is therefore resolved for a block that stays in its line and for one that crosses,
-  // and f2_cross picks one answer at the end.
+  // and the crossing picks one answer at the end. It is computed twice, as a compare with the
+  // registered limit for the ports and as a sum for the queue, the misses and the drops, so that
+  // synthesis keeps the port copy apart and its fanout small.
   logic f2_may_cross;
 
   assign f2_may_cross = f2_start_q[5] && (f2_set != '1);
-  assign f2_cross = f2_may_cross && (({1'b0, f2_start_q[5:1]} + 6'(ftq_rd.pred.end_off)) >= 6'd32);
+  assign f2_cross = f2_may_cross && (({1'b0, f2_start_q[4:1]} + {1'b0, ftq_rd.pred.end_off}) >= 5'd16);
+  assign port_cross = f2_may_cross && (ftq_rd.pred.end_off > f2_end_limit_q);
 
   typedef struct packed {
     logic done;
@@ -426,12 +434,9 @@ module nfe_icache
       first_bad  = 1'b0;
       second_bad = 1'b0;
       for (int w = 0; w < IC_WAYS; w++) begin
-        if (f2_hits[0][w] && read_error[w][f2_start_q[5]]) first_bad = 1'b1;
-        if (f2_start_q[5]) begin
-          if (two_lines && f2_hits[1][w] && read_error[w][0]) second_bad = 1'b1;
-        end else begin
-          if (f2_hits[0][w] && read_error[w][1]) second_bad = 1'b1;
-        end
+        first_bad = first_bad || (f2_hits[0][w] && read_error[w][f2_start_q[5]]);
+        second_bad = second_bad || (f2_start_q[5] ?
+            (two_lines && f2_hits[1][w] && read_error[w][0]) : (f2_hits[0][w] && read_error[w][1]));
       end
       f2_result_data_bad[crossing][0] = first_bad || (!f2_start_q[5] && second_bad);
       f2_result_data_bad[crossing][1] = f2_start_q[5] && second_bad;
@@ -509,19 +514,49 @@ module nfe_icache
   logic [1:0] f2_miss;
   logic drop_request;
   logic f2_fault;
-  logic [CAUSE_W-1:0] f2_cause;
-  logic [OFF_W-1:0] f2_fault_off;
 
   assign f2_done = f2_result[f2_cross].done;
   assign f2_miss = f2_result[f2_cross].miss;
   assign drop_request = f2_result[f2_cross].drop;
   assign drop_set = f2_result[f2_cross].drop_next ? f2_set_next : f2_set;
   assign f2_fault = f2_result[f2_cross].fault;
-  assign f2_cause = f2_result[f2_cross].cause;
-  assign f2_fault_off = f2_result[f2_cross].fault_off;
 
   assign drop_valid = drop_request && !fence_i && !install_replace;
   assign drop_way = f2_result[f2_cross].drop_way;
+
+  // The ports that follow the final end are answered for each crossing, and f2_cross selects
+  // the answer right at the port. The install replacement stays outside the select because it is
+  // late too.
+  typedef struct packed {
+    logic lookup_valid;
+    logic lookup_fault;
+    logic [IC_SET_W-1:0] line_set;
+    logic [IC_WAY_W-1:0] line_way;
+    logic drop;
+    logic [IC_SET_W-1:0] drop_set;
+    logic [IC_WAY_W-1:0] drop_way;
+  } port_t;
+
+  port_t [1:0] port_at;
+  port_t port;
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      port_at[c].lookup_valid = f2_result[c].done && !flush;
+      port_at[c].lookup_fault = f2_result[c].fault;
+      port_at[c].line_set = (c == 1) ? f2_set_next : f2_set;
+      port_at[c].line_way = f2_way[c];
+      port_at[c].drop = f2_result[c].drop;
+      port_at[c].drop_set = f2_result[c].drop_next ? f2_set_next : f2_set;
+      port_at[c].drop_way = f2_result[c].drop_way;
+    end
+  end
+
+  assign port = port_cross ? port_at[1] : port_at[0];
+
+  assign inval.valid = fence_i || install_replace || port.drop;
+  assign inval.set = install_replace ? install_set : port.drop_set;
+  assign inval.way = install_replace ? install_way : port.drop_way;
 
   // way select and alignment of the block to its first parcel
   logic [HALF_W-1:0] half_first;
@@ -533,27 +568,26 @@ module nfe_icache
     half_first  = '0;
     half_second = '0;
     for (int w = 0; w < IC_WAYS; w++) begin
-      if (f2_hits[0][w]) half_first = half_first | read_data[w][f2_start_q[5]];
-      if (f2_start_q[5]) begin
-        if (f2_hits[1][w]) half_second = half_second | read_data[w][0];
-      end else begin
-        if (f2_hits[0][w]) half_second = half_second | read_data[w][1];
-      end
+      half_first = half_first | ({HALF_W{f2_hits[0][w]}} & read_data[w][f2_start_q[5]]);
+      half_second = half_second | (f2_start_q[5] ? ({HALF_W{f2_hits[1][w]}} & read_data[w][0]) :
+          ({HALF_W{f2_hits[0][w]}} & read_data[w][1]));
     end
     window = {half_second, half_first};
 
     f2_out.ftq_idx = f2_idx_q;
     f2_out.start = f2_start_q;
     f2_out.data = BLOCK_BITS'(window >> {f2_start_q[4:1], 4'b0});
-    f2_out.fault = f2_fault;
     f2_out.wide = f2_wide_q;
-    f2_out.cause = f2_cause;
-    f2_out.fault_off = f2_fault_off;
-    f2_out.line_set[0] = f2_set;
-    f2_out.line_way[0] = f2_way[0];
-    f2_out.line_set[1] = f2_cross ? f2_set_next : f2_set;
-    f2_out.line_way[1] = f2_cross ? f2_way[1] : f2_way[0];
+    f2_out.crosses = f2_cross;
+    for (int c = 0; c < 2; c++) begin
+      f2_out.fault[c] = f2_result[c].fault;
+      f2_out.cause[c] = f2_result[c].cause;
+      f2_out.fault_off[c] = f2_result[c].fault_off;
+    end
+    f2_out.line_set = f2_set;
+    f2_out.line_way = f2_way;
   end
+
 
   // pending blocks
   logic out_push;
@@ -575,18 +609,18 @@ module nfe_icache
   // the tag stage in the next cycle; a block that reads again is looked up again
   assign uoc_lookup.read = launch;
   assign uoc_lookup.read_start = launch_start;
-  assign uoc_lookup.valid = out_push;
+  assign uoc_lookup.valid = port.lookup_valid;
   assign uoc_lookup.ftq_idx = f2_idx_q;
   assign uoc_lookup.start = f2_start_q;
   assign uoc_lookup.pred = ftq_rd.pred;
-  assign uoc_lookup.fault = f2_fault;
+  assign uoc_lookup.fault = port.lookup_fault;
   assign uoc_lookup.translated = translate;
   assign uoc_lookup.asid = csr.satp[59:44];
   assign uoc_lookup.level = itlb_fetch.level;
   assign uoc_lookup.global_page = itlb_fetch.global_page;
-  assign uoc_lookup.line_cross = f2_cross;
-  assign uoc_lookup.line_set = f2_out.line_set;
-  assign uoc_lookup.line_way = f2_out.line_way;
+  assign uoc_lookup.line_cross = port_cross;
+  assign uoc_lookup.line_set = {port.line_set, f2_set};
+  assign uoc_lookup.line_way = {port.line_way, f2_way[0]};
 
   assign ftq_rd.idx = f2_idx_q;
 
@@ -669,13 +703,16 @@ module nfe_icache
     end
   end
 
+  // The tag stage writes the slot behind the queue in every cycle it holds a block, and only the
+  // count takes out_push, which keeps the late final end off the enables of the entries. The
+  // crossing is kept with both answers and picked at the head for the same reason.
   always_ff @(posedge clk_i) begin
     out_t [OUT_DEPTH-1:0] entries;
     entries = out_q;
     if (out_pop) begin
       for (int i = 0; i < OUT_DEPTH - 1; i++) entries[i] = entries[i+1];
     end
-    if (out_push) entries[out_count_q-OUT_CNT_W'(out_pop)] = f2_out;
+    if (f2_valid_q) entries[out_count_q-OUT_CNT_W'(out_pop)] = f2_out;
     out_q <= entries;
   end
 
@@ -684,40 +721,51 @@ module nfe_icache
   // trap value, the full target for a lost one
   logic [PAGE_OFF_W-1:0] fault_page_off;
 
-  assign fault_page_off = out_q[0].start[PAGE_OFF_W-1:0] + PAGE_OFF_W'({out_q[0].fault_off, 1'b0});
+  logic head_cross;
+  logic [OFF_W-1:0] head_fault_off;
+
+  assign head_cross = out_q[0].crosses;
+  assign head_fault_off = out_q[0].fault_off[head_cross];
+  assign fault_page_off = out_q[0].start[PAGE_OFF_W-1:0] + PAGE_OFF_W'({head_fault_off, 1'b0});
 
   assign blk.valid = (out_count_q != '0) && !flush && !rst_i;
   assign blk.ftq_idx = out_q[0].ftq_idx;
   assign blk.start = out_q[0].start;
   assign blk.data = out_q[0].data;
-  assign blk.fault = out_q[0].fault;
-  assign blk.cause = out_q[0].cause;
-  assign blk.fault_off = out_q[0].fault_off;
+  assign blk.fault = out_q[0].fault[head_cross];
+  assign blk.cause = out_q[0].cause[head_cross];
+  assign blk.fault_off = head_fault_off;
   assign blk.fault_tval = {
     out_q[0].wide ? wide_high_q : {HIGH_W{out_q[0].start[VA_W-1]}},
     out_q[0].start[VA_W-1:PAGE_OFF_W],
     fault_page_off
   };
-  assign blk.line_set = out_q[0].line_set;
-  assign blk.line_way = out_q[0].line_way;
+  assign blk.line_set[0] = out_q[0].line_set;
+  assign blk.line_way[0] = out_q[0].line_way[0];
+  assign blk.line_set[1] = out_q[0].line_set + IC_SET_W'(head_cross);
+  assign blk.line_way[1] = out_q[0].line_way[head_cross];
 
   // The first parcel of the block in the tag stage goes to nfe_align while the head is the only
   // block ahead of it, so that a straddler of the head completes in the cycle the head leaves.
   // The parcel is selected per way before the hit. It counts only for a block that is a clean hit
-  // both as one line and as two, which keeps the final end off this path.
+  // both as one line and as two, built from the hits, parity and translation rather than from
+  // f2_result, which keeps this load off the nets that the final end selects.
   logic [15:0] next_parcel;
+  logic f2_clean;
 
   always_comb begin
     next_parcel = '0;
     for (int w = 0; w < IC_WAYS; w++) begin
-      if (f2_hits[0][w]) begin
-        next_parcel = next_parcel | read_data[w][f2_start_q[5]][{f2_start_q[4:1], 4'b0}+:16];
-      end
+      next_parcel = next_parcel | ({16{f2_hits[0][w]}} &
+          read_data[w][f2_start_q[5]][{f2_start_q[4:1], 4'b0}+:16]);
     end
   end
 
-  assign blk.next_valid = (out_count_q == OUT_CNT_W'(1)) && !flush &&
-      f2_result[0].done && !f2_result[0].fault && f2_result[1].done && !f2_result[1].fault;
+  assign f2_clean = f2_valid_q && !f2_wide_q && itlb_fetch.hit && !itlb_fetch.fault &&
+      (f2_tag_bad[0] == '0) && !f2_blocked_hit[0] && f2_hit[0] && (f2_result_data_bad == '0) &&
+      (!f2_may_cross || ((f2_tag_bad[1] == '0) && !f2_blocked_hit[1] && f2_hit[1]));
+
+  assign blk.next_valid = (out_count_q == OUT_CNT_W'(1)) && !flush && f2_clean;
   assign blk.next_parcel = next_parcel;
 
   // prefetch
