@@ -163,7 +163,7 @@ point.
 | block-start traps, exception and interrupt redirects at offset 0 with training caught up | result only | 435, 463 and 448 of 480 traps (`trap_block_starts`), of which the next entry's training step wrote an array in 252, 257 and 265, and 59 of 97 redirects at offset 0 (`exception_interrupt_block_start`) | `--elf obj/cases/trap_block_starts.elf --seed 1 --ready 100 --resolve 2:12 --expect-block-start-traps 350` and the two lines after it, `--elf obj/cases/exception_interrupt_block_start.elf --seed 9 --ready 100 --resolve 2:12 --interrupts 40 --debug-halts 10 --expect-block-start-traps 40` |
 | micro-op cache hits held behind a fault micro-op | result only | 166 held hits behind 83 of the 84 fault micro-ops (`fault_hit_younger`, the first blocks of the hot code). With `uop_ready_i` high half of the time, 127 of the 166 were decided before the fault was delivered | `--elf obj/cases/fault_hit_younger.elf --seed 1 --expect-held-hits 70` and the line after it with `--ready 50` |
 | line and branch coverage of the RTL | 90% | 98.2% of lines and 96.7% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
-| synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -4,007.2 ps, 1,764,053 cells, 365,824 um2, 174 macros, 155,388 flop bits. At the start of this release's work, -5,900.4 ps, 2,274,288 cells, 416,925 um2, 174 macros, 154,244 flop bits. The worst path now runs inside the micro-op cache build, from its write-phase register through the tag search and line assembly to the metadata register files, and the worst input path from `satp_i` through the I-cache, the decision stage and the build to the same register files (-2,270.3 ps). No path leaves a register of the decision stage for `nfe_align` any more | `make synth` |
+| synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -3,869.0 ps, 1,656,039 cells, 361,695 um2, 174 macros, 169,714 flop bits. At the start of this release's work, -5,900.4 ps, 2,274,288 cells, 416,925 um2, 174 macros, 154,244 flop bits. The worst path runs inside the micro-op cache build, from its write-phase register through the tag search and line assembly to the metadata register files, and the worst input path from `satp_i` through the I-cache, the decision stage and the build to the same register files (-2,004.7 ps). No path leaves a register of the decision stage for `nfe_align` | `make synth` |
 | synthesis of each unit alone at the slow corner, 2.5 ns, with the boundary budgets | no negative slack | see the table below; only `nfe_itlb` meets it | `make synth UNIT=<module>` |
 | synthesis before the micro-op cache and the tagged tables were merged | no negative slack | worst setup slack -340.3 ps (from `satp_i` through the ITLB match into the I-cache PLRU state), 1,053,512 cells, 171,343 um2, 32 macros | `make synth` of an earlier release |
 
@@ -171,12 +171,11 @@ point.
 macros per unit. The whole-design figures below are from `make synth` at the
 start of this release's work and at its end. The unit figures are the worst
 setup slack of each unit synthesized alone (`make synth UNIT=<module>`) at the
-start of this release's work and now. The figures now were all taken on the
-same tree, except those of `nfe_icache` and `nfe_align`, which were taken again
-after the I-cache began to give `nfe_align` the first parcel of the block in
-its tag stage. The figures of the micro-op cache units were taken before its
-data macros got their capture registers, and `nfe_itlb` before it began to
-drop a walk accepted under another context, which gave +129.6 ps alone. All
+start of this release's work and now. The whole design, `nfe_icache`,
+`nfe_uoc`, `nfe_uoc_decide` and `nfe_uoc_stream` were synthesized on the
+release tree. The other units were synthesized on earlier trees of this
+release and were not run again, and the figure of `nfe_itlb` predates the drop
+of a walk accepted under another context, which gave +129.6 ps alone. All
 were taken with the default budgets of `syn/unit.sdc` (40% of the cycle in the
 driving unit, 60% in the receiving one) and the exception arrival times of
 `syn/units/boundary.sdc`, which hold the driver and every named receiver of
@@ -189,21 +188,21 @@ exception port as well.
 
 | unit | cells in the whole design, before / after | flop bits, before / after | alone, worst slack before / after (ps) | alone, cells after | worst path alone after |
 | --- | --- | --- | --- | --- | --- |
-| `nfe_uoc` (decision, stream, build, tags) | 1,025,848 / 802,535 | 47,413 / 47,366 | not run / -3,883.7 | 799,290 | build register `part_q` through the write phase to the write data of the metadata register files (register to register) |
-| `nfe_uoc_decide` | | | -4,005.4 / -1,459.9 | 86,045 | `lookup_asid_i` through the launch-cycle tag match to `data_busy_o` and the data macro read enables (input to output) |
-| `nfe_uoc_stream` | | | -768.8 / -941.4 | 229,370 | `load_start_i` of the registered hit straight to the queue write `stream_uop_o` (input to output) |
+| `nfe_uoc` (decision, stream, build, tags) | 1,025,848 / 691,115 | 47,413 / 61,670 | not run / -4,037.1 | 690,866 | build register `part_q` through the write phase to the write data of the metadata register files (register to register) |
+| `nfe_uoc_decide` | | | -4,005.4 / -1,213.3 | 69,865 | the launch `lookup_read_i` to the data macro read enables `rd_en_o` (input to output) |
+| `nfe_uoc_stream` | | | -768.8 / -461.7 | 134,770 | the picks `load_pick_i` of the registered hit through the capture-register select to the queue write `stream_uop_o` (input to output) |
 | `nfe_uoc_build` | | | -4,223.9 / -4,273.2 | 145,979 | tags of the target set through the write phase to the metadata write (input to output); -1,916.5 register to register |
 | `nfe_uoc_tags` | | | -559.4 / -1,509.4 | 338,183 | I-cache report `inval_way_i` to the launch-cycle kill `lk_kill_o` (input to output) |
-| `nfe_icache` | 318,848 / 254,364 | 31,048 / 31,048 | -924.6 / -166.0 | 261,911 | final end (`ftq_rd_pred_i`) through the line-crossing check to `uoc_lookup_valid_o` (input to output) |
-| `nfe_uopq` | 352,036 / 130,004 | 17,305 / 17,309 | -643.1 / -532.4 | 129,773 | `dec_uop_v_i` to `ev_full_o`, and the redirect to `uop_valid_o` (input to output) |
-| `nfe_ftq` | 242,179 / 241,470 | 24,515 / 24,515 | -553.2 / -487.3 | 243,171 | read ports, from the index to `rd_icache_start_o` and `rd_align_start_o` (input to output) |
-| `nfe_bpu` | 141,295 / 141,536 | 19,389 / 19,389 | -728.1 / -670.5 | 142,423 | BTB macro through the s1 override and the return-stack push to `s0_snap` |
+| `nfe_icache` | 318,848 / 258,082 | 31,048 / 31,069 | -924.6 / -18.7 | 262,812 | final end (`ftq_rd_pred_i`) through the line-crossing compare to `uoc_lookup_line_way_o` (input to output) |
+| `nfe_uopq` | 352,036 / 131,202 | 17,305 / 17,309 | -643.1 / -532.4 | 129,773 | `dec_uop_v_i` to `ev_full_o`, and the redirect to `uop_valid_o` (input to output) |
+| `nfe_ftq` | 242,179 / 241,583 | 24,515 / 24,515 | -553.2 / -487.3 | 243,171 | read ports, from the index to `rd_icache_start_o` and `rd_align_start_o` (input to output) |
+| `nfe_bpu` | 141,295 / 141,588 | 19,389 / 19,389 | -728.1 / -670.5 | 142,423 | BTB macro through the s1 override and the return-stack push to `s0_snap` |
 | `nfe_decode` | 85,779 / 91,314 | 5,075 / 6,272 | -467.1 / -466.7 | 93,042 | second stage (fusion, packing, carry merge) to `uop` |
-| `nfe_align` | 50,224 / 51,686 | 1,581 / 1,581 | -2,115.9 / -2,080.6 | 51,977 | block and decision inputs to the pop and the straddle report (input to output) |
-| `nfe_itlb` | 30,165 / 30,129 | 3,652 / 3,638 | -422.4 / +145.0 | 30,031 | `fetch_port.ppn` register through the PMP check to `fetch_port_cause_o` |
+| `nfe_align` | 50,224 / 49,760 | 1,581 / 1,581 | -2,115.9 / -2,080.6 | 51,977 | block and decision inputs to the pop and the straddle report (input to output) |
+| `nfe_itlb` | 30,165 / 30,158 | 3,652 / 3,639 | -422.4 / +145.0 | 30,031 | `fetch_port.ppn` register through the PMP check to `fetch_port_cause_o` |
 | `nfe_ctrl` | 9,696 / 9,700 | 1,370 / 1,370 | -31.0 / -9.3 | 9,686 | redirect register to `redirect_ftq_idx_o`, which the FTQ takes at 100 ps |
 | decode skid, then decode-side queue register | 16,414 / 9,423 | 2,896 / 2,900 | | | |
-| top level | 1,804 / 1,892 | 0 / 0 | | | |
+| top level | 1,804 / 2,114 | 0 / 0 | | | |
 
 Prediction bubbles are counted by the harness from the observation points:
 the cycles without an s0 write between a taken block's s0 write and the s0
@@ -325,25 +324,25 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | micro-op cache hit rate 94.04% and 93.10% on the half-capacity kernels with random entry offsets (target 95%) | sets that the loop overfills, and a footprint of 4-instruction blocks that needs more lines than the cache has while a line holds micro-ops of one window only. No window of these kernels is built by two blocks, so the fill of a chain's last line leaves both figures unchanged. The 4-instruction figure was 92.16% while the build buffer took a decoder group in the cycle of its arrival, and the cycle that it waits before its first line write cost it 1.23 points (90.93%). Both rose (from 93.41% and 91.92%) when hits began to follow each other in every cycle through the capture registers, which has not been analysed; listed as failing runs |
 | micro-op cache hit rate 38.10% on `uoc_half_straight_head4` (`--elf obj/cases/uoc_half_straight_head4.elf --seed 1 --ready 100 --expect-hit-rate 95`, target 95%; the loop needs 289 lines) | every block of the loop falls through to the next, and a fall-through block after a decoded block that does not straddle into it is decoded too, so one miss takes the rest of a pass to the decoder. Looking such a block up at its start, once the straddle report of the decoded block is known, raised the figure to 90.02%, but failed the random run of seed 3 of `tb-uoc` at 64 and 16 sets: at cycle 136 block 35 at 0x2000 hit after the decoded block 34 and streamed the micro-ops of a window built at cycle 88 (0x688c0b03 at 0x2000) where the bench's model expects 0x7d41, with no fence, context change or I-cache report of that line between. Not analysed further, so the rule was not changed. In the 90.02% run the same nine blocks, all in sets 2 to 18 that hold three of the loop's windows of two lines, missed in every pass until cycle 8,500, because the fill of their window's last line did not take place and the append took a third way. Listed as a failing run |
 | sustained delivery of 4.99 micro-ops per cycle on 128 blocks of 8 with gaps, a loop that does not fit the micro-op cache (target 5.4, `--elf sw/bb8_128.elf --seed 1 --ready 100 --upc-target 5.4` in `make test`) | the loop needs 257 lines in 32 sets, of which at most 75% can stay resident, and the micro-op cache streamed 64% of its blocks. The share was 71% (5.39 micro-ops per cycle) while the round-robin victim search of `nfe_uoc_build` skipped one or two of the six ways at pointer values 3 to 5, and 73% (4.61) while a hit kept its data macros from the next read. A macro that a lookup reads in every cycle is busy for the build, which probably declines or moves more line writes in an overfilled set now that hits follow each other in every cycle. Neither effect has been analysed |
-| the whole design misses 400 MHz at the slow corner by 4,007.2 ps before placement, with 1,764,053 cells against a budget of 1.2 million (`make synth`) | the chain from the micro-op cache decision through `nfe_align` back into the decision stage is cut: the decision is registered before `nfe_align` reads it, the tag compare runs in the I-cache launch cycle, the coverage test is computed for all 16 ends, the stream stage selects from the held macro outputs, and the queue admits by credit from its own registers. What is left: the build's write phase searches the tags of its set, chooses append, skip and victim and assembles the line and its metadata in one cycle (-4,007.2 ps, and -4,273.2 ps alone); the decision stage, the stream stage and `nfe_align` still have paths from an input port to an output port (the launch start through the tag compare to the data macro read enables, the registered hit to the queue write, and the block and decision inputs to align's pop); the fetch replay is not built (see below); every unit but `nfe_itlb` misses alone (see the lines below). `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. The last run took 33 minutes beside other builds. These figures predate the capture registers of the micro-op cache data macros (14,316 flops), which have not been synthesized, and the stream stage now selects from those registers |
+| the whole design misses 400 MHz at the slow corner by 3,869.0 ps before placement, with 1,656,039 cells against a budget of 1.2 million (`make synth`) | the chain from the micro-op cache decision through `nfe_align` back into the decision stage is cut: the decision is registered before `nfe_align` reads it, the tag compare runs in the I-cache launch cycle, the coverage test is computed for all 16 ends, the stream stage selects from the capture registers of the data macros, and the queue admits by credit from its own registers. What is left: the build's write phase searches the tags of its set, chooses append, skip and victim and assembles the line and its metadata in one cycle (-3,869.0 ps, and -4,273.2 ps alone); the decision stage, the stream stage and `nfe_align` still have paths from an input port to an output port (the launch start through the tag compare to the data macro read enables, the registered hit to the queue write, and the block and decision inputs to align's pop); the fetch replay is not built (see below); every unit but `nfe_itlb` misses alone (see the lines below). `make synth` maps every module with an ABC script without choice computation (`syn/abc_light.script`), because the stock script ran for hours on these modules, so its netlist is larger and slower than a stock mapping would be. The last run took 32 minutes beside other builds. |
 | `nfe_ctrl` alone misses 400 MHz at the slow corner by 9.3 ps (`make synth UNIT=nfe_ctrl`, worst path from the redirect register `redirect.ftq_idx` to `redirect_ftq_idx_o`) | the FTQ's repair read takes the index at 100 ps, and the register reaches the port in 109.3 ps. `redirect_valid_o` and `redirect_cause_o` meet their 200 ps with 95.1 ps to spare |
-| `nfe_icache` alone misses 400 MHz at the slow corner by 166.0 ps (`make synth UNIT=nfe_icache`, worst path from the final end `ftq_rd_pred_i` to `uoc_lookup_valid_o`) | the final end arrives at 1,600 ps and leaves the I-cache 350 ps for the line-crossing check, the drop set and the lookup fields. `inval_set_o`, `inval_valid_o`, `inval_way_o`, `uoc_lookup_line_way_o` and `uoc_lookup_line_set_o` miss on the same path by 99.2, 96.3, 55.3, 30.7 and 19.5 ps, and `uoc_lookup_fault_o` passes (+1.4 ps). On the same tree before the I-cache gave `nfe_align` the first parcel of the block in its tag stage, the unit missed by 84.3 ps (`inval_set_o`, and `uoc_lookup_valid_o` by 78.5 ps). The logic of the path did not change, but its mapping did: the line-crossing check reaches the selected outcome 84.8 ps later, through cells of higher fanout. A variant with the parcel select in a submodule of its own missed by 157.3 ps (`uoc_lookup_valid_o` through four buffers), which was not kept. The new outputs `blk_next_valid_o` and `blk_next_parcel_o` pass at their 1,950 ps (+170.9 and +206.1 ps), and `ftq_pf_take_o` passes by 31.8 ps |
+| `nfe_icache` alone misses 400 MHz at the slow corner by 18.7 ps (`make synth UNIT=nfe_icache`, worst path from the final end `ftq_rd_pred_i` to `uoc_lookup_line_way_o`) | the final end arrives at 1,600 ps and leaves the I-cache 350 ps for the crossing compare and the selects at the ports. `inval_valid_o` misses on the same path by 15.5 ps. `inval_set_o`, `uoc_lookup_valid_o`, `uoc_lookup_fault_o`, `uoc_lookup_line_set_o` and `inval_way_o` pass by 2.5, 6.8, 7.1, 9.7 and 27.6 ps, `blk_next_valid_o` by 241.9 ps and `ftq_pf_take_o` by 69.9 ps |
 | `nfe_ftq` alone misses 400 MHz at the slow corner by 487.3 ps (`make synth UNIT=nfe_ftq`, worst path from `rd_align_idx_i` to `rd_align_start_o`) | the read ports return an entry for an index given in the same cycle (see the line on the read ports below), and the s1 rewrite reaches `rd_align_pred_o` from `bpu_s1_pred_i` within the same cycle (-123.4 ps). Every exception port passes, the closest being `fetch_pf_start_o` (+5.1 ps) |
 | `nfe_bpu` alone misses 400 MHz at the slow corner by 670.5 ps (`make synth UNIT=nfe_bpu`, worst path from the BTB macro through `u_ras_ind` to `ftq_s0_snap_o`) | the return-stack snapshot of the s0 block takes the push or pop of the s1 block, so `s0_snap` waits on the BTB macro and the s1 override. The same macro output reaches `ftq_s1_pred_o` 439.1 ps late for its 1,000 ps and `ftq_s0_wr_o` 182.3 ps late for its 1,500 ps, and `ftq_s0_pred_o` leaves the successor-hint register `u_succ.buf_hit_q` 244.4 ps late for the 800 ps that the prefetch take leaves it |
 | `nfe_decode` alone misses 400 MHz at the slow corner by 466.7 ps (`make synth UNIT=nfe_decode`, worst path from the lane register to `uop_uop_o`) | the second stage (fusion, packing and the merge with the carry register) reaches `uop` about 470 ps after its 1,000 ps |
 | `nfe_uopq` alone misses 400 MHz at the slow corner by 532.4 ps (`make synth UNIT=nfe_uopq`, worst path from `dec_uop_v_i` to `ev_full_o`) | the full event and the delivered valids are computed from the writes and the redirect of the same cycle (`uop_valid_o` from `redirect_valid_i`, -147.8 ps), both input to output. The credit outputs and the producers' valids pass (+90.2 and +327.3 ps) |
-| `nfe_uoc_decide` alone misses 400 MHz at the slow corner by 1,459.9 ps (`make synth UNIT=nfe_uoc_decide`, worst path from `lookup_asid_i` to `data_busy_o`) | the tag match of the launch cycle takes the context (`lookup_asid_i`, `lookup_translated_i`, at 1,350 ps), `lookup_read_i` (1,950 ps) and `lookup_read_start_i` (800 ps) with the tags of `lk_tag_i` and drives the data macro read enables `rd_en_o` and `data_busy_o` in the same cycle, an input-to-output path (-1,459.9, -1,285.7, -1,249.5 and -955.8 ps). The tag-stage fields reach the decision queue register late as well: `lookup_pred_i` by 440.9 ps, `inval_set_i` by 228.1 ps, `lookup_line_way_i` by 149.3 ps and `lookup_line_cross_i` by 108.6 ps |
-| `nfe_uoc_stream` alone misses 400 MHz at the slow corner by 941.4 ps (`make synth UNIT=nfe_uoc_stream`, worst path from `load_start_i` to `stream_uop_o`) | the hit decided in the cycle before and the held macro outputs are selected into the queue write in one cycle, so `load_start_i` reaches `stream_uop_o` through the stage, an input-to-output path, and the read register `rd_q` reaches it 119.3 ps late. The credit compare passes (`stream_valid_o` +79.2 ps) |
+| `nfe_uoc_decide` alone misses 400 MHz at the slow corner by 1,213.3 ps (`make synth UNIT=nfe_uoc_decide`, worst path from `lookup_read_i` to `rd_en_o`) | the launch (`lookup_read_i`, at 1,950 ps) and the tag match of the launch cycle (`lookup_asid_i`, at 1,350 ps) drive the data macro read enables `rd_en_o` and `data_busy_o` in the same cycle, an input-to-output path (-1,213.3, -1,179.6 and, from `lookup_asid_i`, -1,142.1 ps). The tag-stage prediction `lookup_pred_i` reaches the decision registers 394.9 ps late, the worst register-to-register path runs from the coverage register `t2_match_q` to `hit_seq_q` (-103.3 ps), and `rd_row_o` leaves the pending count 39.6 ps late |
+| `nfe_uoc_stream` alone misses 400 MHz at the slow corner by 461.7 ps (`make synth UNIT=nfe_uoc_stream`, worst path from `load_pick_i` to `stream_uop_o`) | a hit decided in the cycle before is selected from the capture registers into the queue write in the cycle it arrives when no hit waits, an input-to-output path. From the registers, `stream_uop_o` passes by 210.3 ps and `stream_valid_o` by 108.6 ps |
 | `nfe_uoc_tags` alone misses 400 MHz at the slow corner by 1,509.4 ps (`make synth UNIT=nfe_uoc_tags`, worst path from `inval_way_i` to `lk_kill_o`) | the I-cache report of the tag stage (1,950 ps) reaches the kill bits of the launch-cycle lookup in the same cycle, an input-to-output path. `lk_set_i` to `lk_kill_o` and `lk_tag_o` (-488.7 ps) and `clr_valid_i` to `lk_kill_o` (-502.9 ps) are input to output under the default budgets between the parts of `nfe_uoc`. `lk_read_i` passes at its 1,950 ps (+500.0 ps) |
 | `nfe_align` alone misses 400 MHz at the slow corner by 2,080.6 ps (`make synth UNIT=nfe_align`, worst path from `blk_start_i` to `uoc_dec_pop_o`) | the block and decision inputs reach the pop, the ready (`blk_ready_o`, -2,053.6 ps) and the straddle report in the same cycle, and `lookup_ftq_idx_i` is passed on to `ftq_rd_idx_o` (-21.4 ps), all input to output. `lookup_valid_i` passes at its 1,950 ps (+261.0 ps), and so do `blk_next_valid_i` and `blk_next_parcel_i` from the I-cache tag stage (+303.2 and +464.3 ps) |
-| `nfe_uoc` as a whole alone misses 400 MHz at the slow corner by 3,883.7 ps (`make synth UNIT=nfe_uoc`, 799,290 cells, worst path from `u_build.part_q` to the write data of a metadata register file in `u_tags`) | the write phase of the build (see the next line) is the worst path. The launch-cycle lookup inputs reach the same register files through the decision stage and the build (`lookup_asid_i` -2,759.3 ps, `lookup_read_start_i` -2,633.5 ps, `lookup_read_i` -2,571.9 ps), and so do the I-cache report (`inval_set_i` -2,436.4 ps) and the credit inputs (`stream_free_i` -1,519.2 ps). `lookup_pred_i` reaches the decision queue register 483.4 ps late, and `stream_valid_o` passes (+261.6 ps) |
+| `nfe_uoc` as a whole alone misses 400 MHz at the slow corner by 4,037.1 ps (`make synth UNIT=nfe_uoc`, 690,866 cells, worst path from `u_build.part_q` to the write data of a metadata register file in `u_tags`) | the write phase of the build (see the next line) is the worst path, and the same path gives -3,869.0 ps in `make synth`. The inputs reach the same register files through the decision stage and the build (`lookup_read_i` -2,655.3 ps, `inval_set_i` -2,561.5 ps, `lookup_asid_i` -2,494.7 ps, `lookup_read_start_i` -2,414.5 ps) and the credit input through the stream stage, the decision stage and the build (`stream_free_i` -1,632.8 ps). `stream_valid_o` passes (+195.4 ps) |
 | the micro-op cache build alone misses 400 MHz at the slow corner (`make synth UNIT=nfe_uoc_build`: worst slack -4,273.2 ps from `bc_tag_i` to `wr_meta_o`, register to output -3,489.9 ps, register to register -1,916.5 ps, -2,699.0 ps from the I-cache report `inval_set_i` at its 1,950 ps, 145,979 cells) | the write phase searches the tags of its set, decides append, skip and victim and assembles the line, its tag and its metadata row in one cycle, and `lock_ways_i`, `data_busy_i`, the I-cache report and the redirect gate the line write, clears, ageing and fill read in that cycle. The decoder groups, the block records and the macro outputs now reach registers only, with 860 ps or more of slack at the unit's input budget. Splitting the write phase needs a registered search and a registered line, with a check of the tags and locks that change between them, which has not been done |
 | the fetch replay on a micro-op cache data parity error is not built | a data parity error is still found beside the coverage test, over every stored micro-op of the lines a block uses, and turns the block into a miss that invalidates its window, so the parity check has not moved into the stream stage. The replay's priority against redirects, its directed cases (a replay meeting a back-end redirect in the same cycle and in the next), the `--parity-flips` run on streamed data that would exercise it, and the assertion that no micro-op of a block with a parity error reaches the queue are not written. Review findings R24 and R25 wait for it |
 | the rewritten micro-op cache decision and stream stages, their data capture registers, the handshake of `nfe_align` with its completion of a lone straddler from the I-cache tag stage, the drop of an ITLB walk accepted under another context and the reset term of the queue valids have no mutant rows of their own | rows 34, 36, 42, 133 and 135 to 142 left the table with their lines, and no draw has been made over the new lines |
 | `nfe_bpu` drives `s0_wr` to the FTQ from its inputs `ftq.full`, `redirect.valid`, `redirect.halted` and the BTB and indirect-table write enables and banks of `nfe_ctrl`, and the two read ports of `nfe_ftq` (`rd_icache`, `rd_align`) return an entry for an index given in the same cycle, with the s1 rewrite bypassed into it. Neither is one of the boundary exceptions of "Unit boundaries" in the architecture document | the bank conflict would need the banks that training writes in the next cycle from `nfe_ctrl`, registered in `nfe_bpu`, and the BPU bench presents its writes in the cycle of the lookup they meet. The read ports would need `nfe_icache` and `nfe_align` to give the index a cycle early, so that the FTQ registers the entry and the s1 rewrite |
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | the observation point `u_icache_fill_if` of the interface specification, which shows each fill buffer allocation with the FTQ entry of the allocating lookup, is not in the design | the harness cannot see which lookup allocated a read, so its check of `arprot` bit 0 falls back on the blocks of the read's line (see the weaknesses). `dv/harness/nfe_fill_monitor.sv` is built in, and the check takes the allocations from it, once `nfe_top` declares the instance |
-| mutant rows 143, 145, 148 and 150 of the ITLB and the I-cache tag stage survive | row 148 removes the page-end term of the line-crossing check, which no block needs because none crosses a page. Rows 143 and 145 let a walk fault record clear early or a lookup beside an install start a walk, which only adds walks. Row 150 drops the wrong set on a data parity error in the second line of a crossing block, which no run produces; see the notes of the rows |
+| mutant rows 143, 145 and 150 of the ITLB and the I-cache tag stage survive | rows 143 and 145 let a walk fault record clear early or a lookup beside an install start a walk, which only adds walks. Row 150 drops the wrong set on a data parity error in the second line of a crossing block, which no run produces; see the notes of the rows |
 | `.ci/run` took 30.1 minutes on the 8-core machine, just over the aim of 30 | the top-level list grew from 106 to 140 lines in this release, and its tests, sweeps, coverage and mutant table take 22 minutes beside each other after 7 minutes of builds. Which runs to move into `make soak` has not been decided |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
