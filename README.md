@@ -90,13 +90,10 @@ proof (540 s in `make formal`) and of a mutant's test run (`MUTANT_TIMEOUT`,
 proof).
 
 `.ci/run` on a clean clone of this release with an empty HOME, on the 8-core
-machine with nothing else running, took 30.1 minutes (1,806 s), just over the
-aim of 30 minutes, and ended with 296 passed, 0 failed. Its builds took 7
-minutes and the tests, sweeps, coverage and mutant table beside each other 22. Coverage was 98.2% of
-lines and 96.8% of branches, and the mutant table ended with 114 killed, 5
-proved equivalent and 6 surviving (the 2 waived rows and the listed rows 143,
-145, 148 and 150), 0 not run. The release before took 16.1 minutes with two
-small unit syntheses beside it.
+machine with nothing else running, took 21.5 minutes and ended with 296
+passed, 0 failed. Coverage was 98.3% of lines and 96.6% of branches, and the
+mutant table ended with 115 killed, 5 proved equivalent and 5 surviving (the 2
+waived rows and the listed rows 143, 145 and 150), 0 not run.
 
 | command | what it does |
 | --- | --- |
@@ -162,7 +159,7 @@ point.
 | lookups replayed by a BTB or indirect-table write | result only | 2 in 150 cycles with such a write (uoc_half), 34 in 797 (calltree), where 232 further lookups read a bimodal or tagged row in the cycle of its write | same lines |
 | block-start traps, exception and interrupt redirects at offset 0 with training caught up | result only | 435, 463 and 448 of 480 traps (`trap_block_starts`), of which the next entry's training step wrote an array in 252, 257 and 265, and 59 of 97 redirects at offset 0 (`exception_interrupt_block_start`) | `--elf obj/cases/trap_block_starts.elf --seed 1 --ready 100 --resolve 2:12 --expect-block-start-traps 350` and the two lines after it, `--elf obj/cases/exception_interrupt_block_start.elf --seed 9 --ready 100 --resolve 2:12 --interrupts 40 --debug-halts 10 --expect-block-start-traps 40` |
 | micro-op cache hits held behind a fault micro-op | result only | 166 held hits behind 83 of the 84 fault micro-ops (`fault_hit_younger`, the first blocks of the hot code). With `uop_ready_i` high half of the time, 127 of the 166 were decided before the fault was delivered | `--elf obj/cases/fault_hit_younger.elf --seed 1 --expect-held-hits 70` and the line after it with `--ready 50` |
-| line and branch coverage of the RTL | 90% | 98.2% of lines and 96.7% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
+| line and branch coverage of the RTL | 90% | 98.3% of lines and 96.6% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
 | synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -3,869.0 ps, 1,656,039 cells, 361,695 um2, 174 macros, 169,714 flop bits. At the start of this release's work, -5,900.4 ps, 2,274,288 cells, 416,925 um2, 174 macros, 154,244 flop bits. The worst path runs inside the micro-op cache build, from its write-phase register through the tag search and line assembly to the metadata register files, and the worst input path from `satp_i` through the I-cache, the decision stage and the build to the same register files (-2,004.7 ps). No path leaves a register of the decision stage for `nfe_align` | `make synth` |
 | synthesis of each unit alone at the slow corner, 2.5 ns, with the boundary budgets | no negative slack | see the table below; only `nfe_itlb` meets it | `make synth UNIT=<module>` |
 | synthesis before the micro-op cache and the tagged tables were merged | no negative slack | worst setup slack -340.3 ps (from `satp_i` through the ITLB match into the I-cache PLRU state), 1,053,512 cells, 171,343 um2, 32 macros | `make synth` of an earlier release |
@@ -343,7 +340,6 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
 | the observation point `u_icache_fill_if` of the interface specification, which shows each fill buffer allocation with the FTQ entry of the allocating lookup, is not in the design | the harness cannot see which lookup allocated a read, so its check of `arprot` bit 0 falls back on the blocks of the read's line (see the weaknesses). `dv/harness/nfe_fill_monitor.sv` is built in, and the check takes the allocations from it, once `nfe_top` declares the instance |
 | mutant rows 143, 145 and 150 of the ITLB and the I-cache tag stage survive | rows 143 and 145 let a walk fault record clear early or a lookup beside an install start a walk, which only adds walks. Row 150 drops the wrong set on a data parity error in the second line of a crossing block, which no run produces; see the notes of the rows |
-| `.ci/run` took 30.1 minutes on the 8-core machine, just over the aim of 30 | the top-level list grew from 106 to 140 lines in this release, and its tests, sweeps, coverage and mutant table take 22 minutes beside each other after 7 minutes of builds. Which runs to move into `make soak` has not been decided |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
 | `--axi-errors` fails a run that reads no line outside the executed code | the harness puts errors only on lines the program never executes, and small programs may read none; such lines are kept out of the lists |
 
