@@ -31,6 +31,7 @@ module nfe_uopq_chk
     input logic [DELIVER_W-1:0] uop_valid_i,
     input uop_t [DELIVER_W-1:0] uop_i,
     input logic uop_ready_i,
+    input logic ev_full_i,
     input logic [COUNT_W-1:0] count_i,
     input logic [PTR_W-1:0] head_i,
     input logic [PTR_W-1:0] tail_i,
@@ -290,6 +291,18 @@ module nfe_uopq_chk
   assign free_ref = (int'(DEPTH) - int'(count_i) > int'(UOPQ_IN_W)) ?
       IN_COUNT_W'(UOPQ_IN_W) : IN_COUNT_W'(int'(DEPTH) - int'(count_i));
 
+  // presented slots and the queue full event, from the count and the credit
+  logic [DELIVER_W-1:0] valid_ref;
+  logic full_ref;
+
+  for (genvar slot = 0; slot < DELIVER_W; slot++) begin : g_valid_ref
+    assign valid_ref[slot] = !flush_i && int'(count_i) > slot;
+  end
+
+  assign full_ref = open_i && !flush_i &&
+      ((dec_held_i && dec_ftq_idx_i == expect_i && ones(dec_uop_v_i) > int'(free_i)) ||
+       (uoc_held_i && uoc_ftq_idx_i == expect_i && ones(uoc_uop_v_i) > int'(free_i)));
+
 `ifdef FORMAL
   // the solver starts from an arbitrary state, so the first cycle is held in reset
   // verilator lint_off PROCASSINIT
@@ -303,6 +316,8 @@ module nfe_uopq_chk
   // producers pack their lanes from lane 0 and follow the credit rule
   assume property (@(posedge clk_i) rst_i || !dec_valid_i || (dec_uop_v_i & (dec_uop_v_i + 1'b1)) == '0);
   assume property (@(posedge clk_i) rst_i || !uoc_valid_i || (uoc_uop_v_i & (uoc_uop_v_i + 1'b1)) == '0);
+  assume property (@(posedge clk_i) rst_i || !dec_held_i || (dec_uop_v_i & (dec_uop_v_i + 1'b1)) == '0);
+  assume property (@(posedge clk_i) rst_i || !uoc_held_i || (uoc_uop_v_i & (uoc_uop_v_i + 1'b1)) == '0);
   assume property (@(posedge clk_i) dec_expected && uoc_expected);
   assume property (@(posedge clk_i) dec_covered && uoc_covered);
   assume property (@(posedge clk_i) write_open);
@@ -326,6 +341,8 @@ module nfe_uopq_chk
   assert property (@(posedge clk_i) rst_i || free_i == free_ref);
   assert property (@(posedge clk_i) rst_i || !watch_q || watch_stored);
   assert property (@(posedge clk_i) rst_i || fault_open_q == !open_i);
+  assert property (@(posedge clk_i) rst_i || uop_valid_i == valid_ref);
+  assert property (@(posedge clk_i) rst_i || ev_full_i == full_ref);
 `else
   // credit rule, one property each
   a_write_expected :
@@ -394,6 +411,9 @@ module nfe_uopq_chk
   else $error("nfe_uopq: slots %b presented in reset or in the cycle after it", uop_valid_i);
 
   // presentation
+  a_valid_matches_count :
+  assert property (@(posedge clk_i) disable iff (rst_i) uop_valid_i == valid_ref)
+  else $error("nfe_uopq: slots %b presented with %0d micro-ops queued", uop_valid_i, count_i);
   assert property (@(posedge clk_i) disable iff (rst_i) &packed_ok);
   assert property (@(posedge clk_i) disable iff (rst_i) flush_i |-> uop_valid_i == '0);
   assert property (@(posedge clk_i) disable iff (rst_i) &order_ok)
@@ -404,6 +424,11 @@ module nfe_uopq_chk
         uop_i[slot]
     ));
   end
+
+  // queue full event
+  a_full_event :
+  assert property (@(posedge clk_i) disable iff (rst_i) ev_full_i == full_ref)
+  else $error("nfe_uopq: queue full event %b, expected %b", ev_full_i, full_ref);
 
   // a followed micro-op reaches its slot unchanged, after every older one
   a_followed_in_place :
@@ -447,6 +472,7 @@ bind nfe_uopq nfe_uopq_chk #(
     .uop_valid_i(uop_valid_o),
     .uop_i(uop_o),
     .uop_ready_i(uop_ready_i),
+    .ev_full_i(ev_full_o),
     .count_i(count_q),
     .head_i(head_q),
     .tail_i(tail_q),

@@ -40,6 +40,8 @@ module nfe_uopq
   logic [IN_COUNT_W-1:0] free_q;
   ftq_idx_t expect_q;
   logic open_q;
+  logic [DELIVER_W-1:0] present_q;
+  logic [UOPQ_IN_W-1:0] beyond_q;
 
   logic flush_all;
   logic [IN_COUNT_W-1:0] dec_count;
@@ -54,6 +56,9 @@ module nfe_uopq
   logic [COUNT_W-1:0] read_count;
   logic [COUNT_W-1:0] count_next;
   logic [COUNT_W-1:0] free_next;
+  logic open_next;
+  logic dec_over;
+  logic uoc_over;
 
   function automatic logic [PTR_W-1:0] wrap(logic [SUM_W-1:0] position);
     return (position >= SUM_W'(DEPTH)) ? PTR_W'(position - SUM_W'(DEPTH)) : PTR_W'(position);
@@ -106,11 +111,13 @@ module nfe_uopq
   // a fault micro-op closes the queue until a flushing redirect. Only the decoder sees an illegal
   // instruction, so a younger micro-op cache hit would otherwise stream in behind it, also after a
   // predecode correction of its block.
+  assign open_next = open_q && !(write && write_fault);
+
   always_ff @(posedge clk_i) begin
     if (rst_i || flush_all) begin
       open_q <= 1'b1;
-    end else if (write && write_fault) begin
-      open_q <= 1'b0;
+    end else begin
+      open_q <= open_next;
     end
   end
 
@@ -162,15 +169,23 @@ module nfe_uopq
   assign shown = (count_q > COUNT_W'(DELIVER_W)) ? COUNT_W'(DELIVER_W) : count_q;
   assign read_count = uop_ready_i ? shown : '0;
 
-  // count_q clears only at the edge that ends the first reset cycle, so reset gates the valids
+  // present_q clears only at the edge that ends the first reset cycle, so reset gates the valids.
+  // The slot valids are registered so that only this gate lies between the redirect and the port.
   for (genvar slot = 0; slot < DELIVER_W; slot++) begin : g_out
-    assign uop_valid_o[slot] = !rst_i && !flush_all && (count_q > COUNT_W'(slot));
+    assign uop_valid_o[slot] = present_q[slot] && !rst_i && !flush_all;
     assign uop_o[slot] = bank_read_uop[head_bank+BANK_W'(slot)];
   end
 
-  assign ev_full_o = open_q && !flush_all &&
-      ((dec.held && dec.ftq_idx == expect_q && dec_count > free_q) ||
-       (uoc.held && uoc.ftq_idx == expect_q && uoc_count > free_q));
+  // queue full event
+  // lanes are packed, so a group is not covered exactly when it has a lane at or beyond the free
+  // count. beyond_q holds those lanes, none while the queue is closed, which keeps the popcount
+  // and its compare off the path from the producer registers to the port.
+  assign dec_over = (dec.uop_v & beyond_q) != '0;
+  assign uoc_over = (uoc.uop_v & beyond_q) != '0;
+
+  assign ev_full_o = !flush_all &&
+      ((dec.held && dec.ftq_idx == expect_q && dec_over) ||
+       (uoc.held && uoc.ftq_idx == expect_q && uoc_over));
   assign ev_bubble_o = uop_ready_i && !uop_valid_o[0];
 
   // pointers and credit
@@ -188,6 +203,21 @@ module nfe_uopq
       tail_q <= wrap(SUM_W'(tail_q) + SUM_W'(write_count));
       count_q <= count_next;
       free_q <= (free_next > COUNT_W'(UOPQ_IN_W)) ? IN_COUNT_W'(UOPQ_IN_W) : IN_COUNT_W'(free_next);
+    end
+  end
+
+  // presented slots and overflow lanes of the next cycle
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush_all) begin
+      present_q <= '0;
+      beyond_q  <= '0;
+    end else begin
+      for (int slot = 0; slot < DELIVER_W; slot++) begin
+        present_q[slot] <= count_next > COUNT_W'(slot);
+      end
+      for (int lane = 0; lane < UOPQ_IN_W; lane++) begin
+        beyond_q[lane] <= open_next && (free_next <= COUNT_W'(lane));
+      end
     end
   end
 
