@@ -57,8 +57,6 @@ module nfe_uopq
   logic [COUNT_W-1:0] count_next;
   logic [COUNT_W-1:0] free_next;
   logic open_next;
-  logic dec_over;
-  logic uoc_over;
 
   function automatic logic [PTR_W-1:0] wrap(logic [SUM_W-1:0] position);
     return (position >= SUM_W'(DEPTH)) ? PTR_W'(position - SUM_W'(DEPTH)) : PTR_W'(position);
@@ -169,28 +167,33 @@ module nfe_uopq
   assign shown = (count_q > COUNT_W'(DELIVER_W)) ? COUNT_W'(DELIVER_W) : count_q;
   assign read_count = uop_ready_i ? shown : '0;
 
-  // present_q clears only at the edge that ends the first reset cycle, so reset gates the valids.
-  // The slot valids are registered so that only this gate lies between the redirect and the port.
   for (genvar slot = 0; slot < DELIVER_W; slot++) begin : g_out
-    assign uop_valid_o[slot] = present_q[slot] && !rst_i && !flush_all;
     assign uop_o[slot] = bank_read_uop[head_bank+BANK_W'(slot)];
   end
 
-  // queue full event
-  // lanes are packed, so a group is not covered exactly when it has a lane at or beyond the free
-  // count. beyond_q holds those lanes, none while the queue is closed, which keeps the popcount
-  // and its compare off the path from the producer registers to the port.
-  assign dec_over = (dec.uop_v & beyond_q) != '0;
-  assign uoc_over = (uoc.uop_v & beyond_q) != '0;
-
-  assign ev_full_o = !flush_all &&
-      ((dec.held && dec.ftq_idx == expect_q && dec_over) ||
-       (uoc.held && uoc.ftq_idx == expect_q && uoc_over));
-  assign ev_bubble_o = uop_ready_i && !uop_valid_o[0];
+  // valids and events
+  nfe_uopq_output_gate u_output_gate (
+      .rst_i(rst_i),
+      .redirect_valid_i(redirect.valid),
+      .redirect_flush_all_i(redirect.flush_all),
+      .present_i(present_q),
+      .uop_ready_i(uop_ready_i),
+      .dec_held_i(dec.held),
+      .dec_ftq_idx_i(dec.ftq_idx),
+      .dec_uop_v_i(dec.uop_v),
+      .uoc_held_i(uoc.held),
+      .uoc_ftq_idx_i(uoc.ftq_idx),
+      .uoc_uop_v_i(uoc.uop_v),
+      .expect_i(expect_q),
+      .beyond_i(beyond_q),
+      .uop_valid_o(uop_valid_o),
+      .ev_full_o(ev_full_o),
+      .ev_bubble_o(ev_bubble_o)
+  );
 
   // pointers and credit
   assign count_next = count_q - read_count + COUNT_W'(write_count);
-  assign free_next = COUNT_W'(DEPTH) - count_next;
+  assign free_next  = COUNT_W'(DEPTH) - count_next;
 
   always_ff @(posedge clk_i) begin
     if (rst_i || flush_all) begin
@@ -207,6 +210,8 @@ module nfe_uopq
   end
 
   // presented slots and overflow lanes of the next cycle
+  // lanes are packed, so a group is not covered exactly when it has a lane at or beyond the free
+  // count. beyond_q holds those lanes, none while the queue is closed.
   always_ff @(posedge clk_i) begin
     if (rst_i || flush_all) begin
       present_q <= '0;
