@@ -1,5 +1,6 @@
 module nfe_decode_chk
   import nfe_pkg::*;
+  import nfe_isa_pkg::*;
 (
     input logic clk_i,
     input logic rst_i,
@@ -16,7 +17,20 @@ module nfe_decode_chk
     input logic [3:0] tail_count_i,
     input logic [3:0] body_count_i,
     input logic inst_ready_i,
-    input logic skid_valid_i
+    input logic skid_valid_i,
+    input logic stage_valid_i,
+    input logic stage_first_addi_i,
+    input uop_t stage_first_uop_i,
+    input logic hold_valid_i,
+    input uop_t hold_uop_i,
+    input logic [51:0] hold_lower_i,
+    input logic fuse_lead_i,
+    input logic carry_valid_i,
+    input ftq_idx_t carry_idx_i,
+    input logic [UOPQ_IN_W-1:0] carry_shift_i,
+    input logic carry_same_body_i,
+    input logic carry_same_tail_i,
+    input ftq_idx_t stage_idx_i
 );
 
   localparam int unsigned SPAN_W = OFF_W + 2;
@@ -139,6 +153,36 @@ module nfe_decode_chk
       valid_i && (merge_tail_i || merge_body_i) |->
       carry_count_i + (merge_tail_i ? tail_count_i : body_count_i) <= 4'(UOPQ_IN_W));
 
+  // the held lane is a plain LUI or AUIPC, which the second stage fuses without looking again
+  a_hold_upper :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      hold_valid_i |-> !hold_uop_i.fault && !hold_uop_i.rvc && !hold_uop_i.fused &&
+      (hold_uop_i.instr[6:0] inside {OPC_LUI, OPC_AUIPC}) && (hold_uop_i.instr[11:7] != '0) &&
+      (hold_uop_i.imm[11:0] == '0) && (hold_lower_i == hold_uop_i.imm[63:12] - 52'd1));
+
+  // the registered fusion of lane 0 agrees with the registers it was found for
+  a_fuse_lead :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      fuse_lead_i == (hold_valid_i && stage_valid_i && stage_first_addi_i &&
+      (stage_first_uop_i.instr[11:7] == hold_uop_i.instr[11:7])));
+
+  a_first_addi :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      stage_valid_i && stage_first_addi_i |-> !stage_first_uop_i.fault && !stage_first_uop_i.rvc &&
+      (stage_first_uop_i.instr[6:0] == OPC_OP_IMM) && (stage_first_uop_i.instr[14:12] == 3'b000) &&
+      (stage_first_uop_i.instr[19:15] == stage_first_uop_i.instr[11:7]));
+
+  // the registered shift and block compares of the merge agree with the registers they were
+  // found for
+  a_carry_shift :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      carry_shift_i == (UOPQ_IN_W'(1) << (carry_valid_i ? carry_count_i : 4'd0)));
+
+  a_carry_same :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      (carry_same_body_i == (carry_idx_i == stage_idx_i)) &&
+      (carry_same_tail_i == (carry_idx_i == stage_first_uop_i.ftq_idx)));
+
   for (genvar lane = 0; lane < UOPQ_IN_W; lane++) begin : g_known
     assert property (@(posedge clk_i) disable iff (rst_i) valid_i && uop_v_i[lane] |-> !$isunknown(
         uop_i[lane]
@@ -160,8 +204,21 @@ bind nfe_decode nfe_decode_chk u_decode_chk (
     .merge_tail_i(merge_tail),
     .merge_body_i(merge_body),
     .carry_count_i(4'(carry_q.count)),
-    .tail_count_i(4'(tail_seg.count)),
-    .body_count_i(4'(body_seg.count)),
+    .tail_count_i(4'(tail_count)),
+    .body_count_i(4'(body_count)),
     .inst_ready_i(inst.ready),
-    .skid_valid_i(skid_valid_q)
+    .skid_valid_i(skid_valid_q),
+    .stage_valid_i(stage_valid_q),
+    .stage_first_addi_i(stage_first_addi_q),
+    .stage_first_uop_i(stage_uop_q[0]),
+    .hold_valid_i(hold_valid_q),
+    .hold_uop_i(hold_uop_q),
+    .hold_lower_i(hold_lower_q),
+    .fuse_lead_i(fuse_lead_q),
+    .carry_valid_i(carry_q.valid),
+    .carry_idx_i(carry_q.ftq_idx),
+    .carry_shift_i(carry_shift_q),
+    .carry_same_body_i(carry_same_body_q),
+    .carry_same_tail_i(carry_same_tail_q),
+    .stage_idx_i(stage_idx_q)
 );
