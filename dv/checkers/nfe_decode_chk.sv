@@ -18,6 +18,7 @@ module nfe_decode_chk
     input logic [3:0] body_count_i,
     input logic inst_ready_i,
     input logic skid_valid_i,
+    input logic skid_empty_i,
     input logic stage_valid_i,
     input logic stage_first_addi_i,
     input uop_t stage_first_uop_i,
@@ -147,6 +148,9 @@ module nfe_decode_chk
   a_ready_from_skid :
   assert property (@(posedge clk_i) disable iff (rst_i) inst_ready_i == !skid_valid_i);
 
+  a_skid_copy :
+  assert property (@(posedge clk_i) disable iff (rst_i) skid_empty_i == !skid_valid_i);
+
   // a straddler and the older micro-ops of its block fit one write
   a_merge_fits :
   assert property (@(posedge clk_i) disable iff (rst_i)
@@ -208,6 +212,7 @@ bind nfe_decode nfe_decode_chk u_decode_chk (
     .body_count_i(4'(body_count)),
     .inst_ready_i(inst.ready),
     .skid_valid_i(skid_valid_q),
+    .skid_empty_i(skid_empty_q),
     .stage_valid_i(stage_valid_q),
     .stage_first_addi_i(stage_first_addi_q),
     .stage_first_uop_i(stage_uop_q[0]),

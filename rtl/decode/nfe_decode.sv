@@ -31,6 +31,7 @@ module nfe_decode
   } segment_t;
 
   logic skid_valid_q;
+  logic skid_empty_q;
   logic [DECODE_W-1:0] skid_v_q;
   inst_t [DECODE_W-1:0] skid_inst_q;
   ftq_idx_t skid_idx_q;
@@ -79,6 +80,7 @@ module nfe_decode
   logic stage_tail_q;
   logic stage_first_addi_q;
   logic [DECODE_W-1:1] stage_send_q;
+  logic [DECODE_W-1:1] stage_front_q;
   logic stage_first_send_q;
   logic stage_lead_send_q;
   logic [DECODE_W-1:1][DECODE_W-2:0] stage_rank_q;
@@ -107,6 +109,7 @@ module nfe_decode
   logic [LANES-1:0] lane_send;
   logic [LANES-1:0] is_tail;
   logic [LANES-1:0] lane_front;
+  logic [LANES-1:0][LANES-1:0] front_place;
   logic [LANES-1:0][LANES-1:0] lane_place;
   logic [POS_W-1:0] tail_count;
   logic [POS_W-1:0] body_count;
@@ -153,8 +156,8 @@ module nfe_decode
   assign in_take = inst.valid && !skid_valid_q;
 
   assign group_valid = skid_valid_q || in_take;
-  assign group_v = skid_valid_q ? skid_v_q : inst.inst_v;
-  assign group_inst = skid_valid_q ? skid_inst_q : inst.inst;
+  assign group_v = skid_empty_q ? inst.inst_v : skid_v_q;
+  assign group_inst = skid_empty_q ? inst.inst : skid_inst_q;
   assign group_idx = skid_valid_q ? skid_idx_q : inst.ftq_idx;
   assign group_block_end = skid_valid_q ? skid_end_q : inst.block_end;
   assign group_tail = skid_valid_q ? skid_tail_q : inst.tail;
@@ -170,6 +173,18 @@ module nfe_decode
       skid_valid_q <= !load;
     end else begin
       skid_valid_q <= in_take && !load;
+    end
+  end
+
+  // An inverted copy of the skid flop selects the instruction lanes, so that the ready to
+  // nfe_align does not wait behind the buffers of that wide select.
+  always_ff @(posedge clk_i) begin
+    if (rst_i || flush_all) begin
+      skid_empty_q <= 1'b1;
+    end else if (skid_valid_q) begin
+      skid_empty_q <= load;
+    end else begin
+      skid_empty_q <= !in_take || load;
     end
   end
 
@@ -287,7 +302,6 @@ module nfe_decode
     logic lead_send;
     logic [LEADS-1:0] hold;
     logic [LEADS-1:0][POS_W-1:0] base;
-    logic [LEADS-1:0][POS_W-1:0] count;
     logic [LEADS-1:0][POS_W-1:0] fault_base;
 
     // first fault
@@ -327,22 +341,28 @@ module nfe_decode
     group_first_send = seen ? group_v[0] : first_send;
     group_lead_send = seen || lead_send;
     for (int lead_case = 0; lead_case < LEADS; lead_case++) begin
-      count[lead_case] = group_tail ? rest : base[lead_case] + rest;
-      group_hold[lead_case] = !seen && hold[lead_case];
-      group_body_valid[lead_case] = seen ? !group_tail_fault :
-          ((count[lead_case] != '0) || group_block_end);
-      group_count[lead_case] = seen ? '0 : count[lead_case];
+      logic [DECODE_W:0][POS_W-1:0] size;
+      logic [DECODE_W:0] pick;
+
+      size[0] = group_tail ? rest : base[lead_case] + rest;
+      size[1] = group_tail ? '0 : fault_base[lead_case];
       for (int lane = 1; lane < DECODE_W; lane++) begin
         logic [POS_W-1:0] upto;
 
         upto = group_before[lane] + POS_W'(group_kept[lane]);
-        group_count[lead_case] |= first_fault[lane] ?
-            (group_tail ? upto : fault_base[lead_case] + upto) : '0;
+        size[lane+1] = group_tail ? upto : fault_base[lead_case] + upto;
       end
-      group_count[lead_case] |= (first_fault[0] && !group_tail) ? fault_base[lead_case] : '0;
-      for (int room = 1; room < UOPQ_IN_W; room++) begin
-        group_room[lead_case][room] = (group_count[lead_case] <= POS_W'(room));
+      pick = {first_fault, !seen};
+      group_count[lead_case] = '0;
+      group_room[lead_case] = '0;
+      for (int size_case = 0; size_case <= DECODE_W; size_case++) begin
+        group_count[lead_case] |= pick[size_case] ? size[size_case] : '0;
+        for (int room = 1; room < UOPQ_IN_W; room++) begin
+          group_room[lead_case][room] |= pick[size_case] && (size[size_case] <= POS_W'(room));
+        end
       end
+      group_hold[lead_case] = !seen && hold[lead_case];
+      group_body_valid[lead_case] = seen ? !group_tail_fault : ((size[0] != '0) || group_block_end);
     end
     group_hold_pick = {group_last, !group_any && group_v[0]};
   end
@@ -388,6 +408,7 @@ module nfe_decode
       stage_uop_q <= group_uop;
       stage_first_addi_q <= group_first_addi;
       stage_send_q <= group_send;
+      stage_front_q <= group_send & {(DECODE_W - 1) {!group_tail}};
       stage_first_send_q <= group_first_send;
       stage_lead_send_q <= group_lead_send;
       stage_rank_q <= group_rank;
@@ -433,16 +454,21 @@ module nfe_decode
     hold_valid_q && (fuse_lead_q || stage_lead_send_q)
   };
 
-  // places of the lanes in their own segment, one-hot
+  // Places of the lanes in their own segment, one-hot. The lanes after the first leave in this
+  // cycle's write only without a tail, so their places there need no tail select.
   always_comb begin
-    lane_place = '0;
-    lane_place[0][0] = 1'b1;
-    lane_place[1] = hold_valid_q ? LANES'(2) : LANES'(1);
+    front_place = '0;
+    front_place[0][0] = 1'b1;
+    front_place[1] = hold_valid_q ? LANES'(2) : LANES'(1);
     for (int lane = 1; lane < DECODE_W; lane++) begin
-      lane_place[lane+1] = stage_tail_q ? LANES'(stage_rank_q[lane]) : '0;
       for (int lead_case = 0; lead_case < LEADS; lead_case++) begin
-        lane_place[lane+1] |= (lead[lead_case] && !stage_tail_q) ?
-            stage_place_q[lead_case][lane] : '0;
+        front_place[lane+1] |= lead[lead_case] ? stage_place_q[lead_case][lane] : '0;
+      end
+    end
+    lane_place = front_place;
+    for (int lane = 1; lane < DECODE_W; lane++) begin
+      if (stage_tail_q) begin
+        lane_place[lane+1] = LANES'(stage_rank_q[lane]);
       end
     end
   end
@@ -483,7 +509,7 @@ module nfe_decode
   // The lanes of stage 2 that leave in this write follow the carry register, or start the write
   // when it is empty. Their slots come from registered places and shifts alone, and the merge
   // decision gates them last, because it is the latest select.
-  assign lane_front = lane_send & (is_tail | {LANES{!stage_tail_q}});
+  assign lane_front = {stage_front_q, lane_send[1:0]};
   assign stage_out  = !carry_q.valid || merge;
 
   always_comb begin
@@ -495,7 +521,7 @@ module nfe_decode
         at_slot = 1'b0;
         for (int shift = 0; shift <= slot; shift++) begin
           if (slot - shift < LANES) begin
-            at_slot |= carry_shift_q[shift] && lane_place[lane][(slot-shift)%LANES];
+            at_slot |= carry_shift_q[shift] && front_place[lane][(slot-shift)%LANES];
           end
         end
         stage_pick[slot][lane] = lane_front[lane] && at_slot;

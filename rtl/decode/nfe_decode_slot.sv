@@ -22,27 +22,25 @@ module nfe_decode_slot
     IMM_CSR  = 3'd6
   } imm_sel_e;
 
+  typedef struct packed {
+    logic legal;
+    fu_e fu;
+    br_kind_e br;
+    reg_use_e rd_use;
+    reg_use_e rs1_use;
+    reg_use_e rs2_use;
+    logic rs3_use;
+    imm_sel_e imm_sel;
+  } decoded_t;
+
   logic [31:0] expanded;
   logic rvc_illegal;
   logic [31:0] insn;
-  logic [6:0] opcode;
-  logic [2:0] funct3;
-  logic [6:0] funct7;
-  logic [4:0] funct5;
-  logic [1:0] fp_fmt;
-  logic [4:0] rd;
-  logic [4:0] rs1;
-  logic [4:0] rs2;
-  logic [4:0] rs3;
-
-  logic legal;
-  fu_e fu;
-  br_kind_e br;
-  reg_use_e rd_use;
-  reg_use_e rs1_use;
-  reg_use_e rs2_use;
-  logic rs3_use;
-  imm_sel_e imm_sel;
+  // only the legal bit of the fetched word and the other fields of the expanded word are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  decoded_t decoded;
+  decoded_t fetched;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [63:0] imm;
   logic illegal;
 
@@ -52,19 +50,34 @@ module nfe_decode_slot
       .illegal_o(rvc_illegal)
   );
 
-  assign insn = inst_i.rvc ? expanded : inst_i.bits;
-  assign opcode = insn[6:0];
-  assign funct3 = insn[14:12];
-  assign funct7 = insn[31:25];
-  assign funct5 = insn[31:27];
-  assign fp_fmt = insn[26:25];
-  assign rd = insn[11:7];
-  assign rs1 = insn[19:15];
-  assign rs2 = insn[24:20];
-  assign rs3 = insn[31:27];
+  // opcode decode of a 32-bit word
+  function automatic decoded_t decode_word(logic [31:0] word);
+    logic [6:0] opcode;
+    logic [2:0] funct3;
+    logic [6:0] funct7;
+    logic [4:0] funct5;
+    logic [1:0] fp_fmt;
+    logic [4:0] rd;
+    logic [4:0] rs1;
+    logic [4:0] rs2;
+    logic legal;
+    fu_e fu;
+    br_kind_e br;
+    reg_use_e rd_use;
+    reg_use_e rs1_use;
+    reg_use_e rs2_use;
+    logic rs3_use;
+    imm_sel_e imm_sel;
 
-  // opcode decode
-  always_comb begin
+    opcode = word[6:0];
+    funct3 = word[14:12];
+    funct7 = word[31:25];
+    funct5 = word[31:27];
+    fp_fmt = word[26:25];
+    rd = word[11:7];
+    rs1 = word[19:15];
+    rs2 = word[24:20];
+
     legal = 1'b0;
     fu = FU_ALU;
     br = BR_NONE;
@@ -141,8 +154,8 @@ module nfe_decode_slot
 
       OPC_OP_IMM: begin
         unique case (funct3)
-          3'b001:  legal = (insn[31:26] == 6'b000000);
-          3'b101:  legal = (insn[31:26] == 6'b000000) || (insn[31:26] == 6'b010000);
+          3'b001:  legal = (word[31:26] == 6'b000000);
+          3'b101:  legal = (word[31:26] == 6'b000000) || (word[31:26] == 6'b010000);
           default: legal = 1'b1;
         endcase
         rd_use  = USE_INT;
@@ -292,7 +305,7 @@ module nfe_decode_slot
 
       OPC_SYSTEM: begin
         if (funct3 == 3'b000) begin
-          if (insn inside {INSN_ECALL, INSN_EBREAK, INSN_SRET, INSN_MRET, INSN_WFI}) begin
+          if (word inside {INSN_ECALL, INSN_EBREAK, INSN_SRET, INSN_MRET, INSN_WFI}) begin
             legal = 1'b1;
             fu = FU_SYSTEM;
           end else if ((funct7 == 7'b0001001) && (rd == '0)) begin
@@ -312,11 +325,18 @@ module nfe_decode_slot
 
       default: legal = 1'b0;
     endcase
-  end
+    return '{legal, fu, br, rd_use, rs1_use, rs2_use, rs3_use, imm_sel};
+  endfunction
+
+  // The legal bit comes from the fetched word, which is the decoded word whenever the bit is
+  // read, so that the fault, the latest result of the slot, does not wait for the expansion.
+  assign insn = inst_i.rvc ? expanded : inst_i.bits;
+  assign decoded = decode_word(insn);
+  assign fetched = decode_word(inst_i.bits);
 
   // immediate
   always_comb begin
-    unique case (imm_sel)
+    unique case (decoded.imm_sel)
       IMM_I:   imm = imm_i(insn);
       IMM_S:   imm = imm_s(insn);
       IMM_B:   imm = imm_b(insn);
@@ -327,10 +347,28 @@ module nfe_decode_slot
     endcase
   end
 
-  assign illegal = inst_i.rvc ? rvc_illegal : !legal;
+  assign illegal = inst_i.rvc ? rvc_illegal : !fetched.legal;
 
   // micro-op
   always_comb begin
+    logic [4:0] rd;
+    logic [4:0] rs1;
+    logic [4:0] rs2;
+    logic [4:0] rs3;
+    reg_use_e rd_use;
+    reg_use_e rs1_use;
+    reg_use_e rs2_use;
+    logic rs3_use;
+
+    rd = insn[11:7];
+    rs1 = insn[19:15];
+    rs2 = insn[24:20];
+    rs3 = insn[31:27];
+    rd_use = decoded.rd_use;
+    rs1_use = decoded.rs1_use;
+    rs2_use = decoded.rs2_use;
+    rs3_use = decoded.rs3_use;
+
     uop_o = '0;
     uop_o.pc = inst_i.pc;
     uop_o.ftq_idx = inst_i.ftq_idx;
@@ -357,8 +395,8 @@ module nfe_decode_slot
       uop_o.instr = inst_i.bits;
       uop_o.einstr = insn;
       uop_o.rvc = inst_i.rvc;
-      uop_o.fu = fu;
-      uop_o.br = br;
+      uop_o.fu = decoded.fu;
+      uop_o.br = decoded.br;
       uop_o.imm = imm;
 
       uop_o.rd_v = (rd_use == USE_FP) || ((rd_use == USE_INT) && (rd != '0));
