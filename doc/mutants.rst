@@ -803,7 +803,7 @@ Row 115
 ~~~~~~~
 
 The mutant resets ``stage_tail_q`` of ``nfe_decode`` to 1. The flag is read
-only through the lanes of a valid first stage and through ``tail_seg.valid``,
+only through the lanes of a valid first stage and through ``tail_valid``,
 which needs ``stage_valid_q``. The first stage loads in the first cycle after
 reset, because it, the carry register and the stop flag are then clear and no
 redirect is applied, so the reset value is never seen.
@@ -837,7 +837,10 @@ stage is empty. That no redirect is applied in the first cycle after reset
 rests on ``nfe_ctrl``, which clears the redirect valid at reset.
 ``dv/mutants/equiv/prove.sh`` runs every task of a miter that has tasks and
 requires each to pass. Row 115 passed in 180 seconds, 112 of them for
-``reset``, beside the unit and top-level tests. With ``hold_valid_q <=
+``reset``, beside the unit and top-level tests. After fusion, holding and
+packing moved into the first stage, the miter pairs the registers of that
+stage and the registered selects of the second, and the row passed in 86
+seconds. With ``hold_valid_q <=
 1'b1;`` in the reset branch in place of the row's fault, ``reset`` fails in
 its third cycle, and with ``stage_tail_q <= 1'b0;`` in place of the load of
 the flag, the induction step of ``steady`` fails.

@@ -98,41 +98,74 @@ module nfe_decode_equiv_top
   always_comb begin
     if (first_cycle) begin
       assume (u_original.skid_valid_q == u_mutant.skid_valid_q);
+      assume (u_original.skid_empty_q == u_mutant.skid_empty_q);
       assume (u_original.skid_v_q == u_mutant.skid_v_q);
       assume (u_original.skid_inst_q == u_mutant.skid_inst_q);
       assume (u_original.skid_idx_q == u_mutant.skid_idx_q);
       assume (u_original.skid_end_q == u_mutant.skid_end_q);
       assume (u_original.skid_tail_q == u_mutant.skid_tail_q);
       assume (u_original.stage_valid_q == u_mutant.stage_valid_q);
-      assume (u_original.stage_v_q == u_mutant.stage_v_q);
       assume (u_original.stage_uop_q == u_mutant.stage_uop_q);
       assume (u_original.stage_idx_q == u_mutant.stage_idx_q);
-      assume (u_original.stage_end_q == u_mutant.stage_end_q);
       assume (u_original.stage_tail_q == u_mutant.stage_tail_q);
+      assume (u_original.stage_first_addi_q == u_mutant.stage_first_addi_q);
+      assume (u_original.stage_send_q == u_mutant.stage_send_q);
+      assume (u_original.stage_front_q == u_mutant.stage_front_q);
+      assume (u_original.stage_first_send_q == u_mutant.stage_first_send_q);
+      assume (u_original.stage_lead_send_q == u_mutant.stage_lead_send_q);
+      assume (u_original.stage_rank_q == u_mutant.stage_rank_q);
+      assume (u_original.stage_place_q == u_mutant.stage_place_q);
+      assume (u_original.stage_count_q == u_mutant.stage_count_q);
+      assume (u_original.stage_body_valid_q == u_mutant.stage_body_valid_q);
+      assume (u_original.stage_room_q == u_mutant.stage_room_q);
+      assume (u_original.stage_hold_q == u_mutant.stage_hold_q);
+      assume (u_original.stage_hold_pick_q == u_mutant.stage_hold_pick_q);
+      assume (u_original.stage_fault_q == u_mutant.stage_fault_q);
+      assume (u_original.stage_body_end_q == u_mutant.stage_body_end_q);
       assume (u_original.hold_valid_q == u_mutant.hold_valid_q);
       assume (u_original.hold_uop_q == u_mutant.hold_uop_q);
+      assume (u_original.hold_lower_q == u_mutant.hold_lower_q);
+      assume (u_original.fuse_lead_q == u_mutant.fuse_lead_q);
       assume (u_original.stopped_q == u_mutant.stopped_q);
       assume (u_original.carry_q == u_mutant.carry_q);
+      assume (u_original.carry_shift_q == u_mutant.carry_shift_q);
+      assume (u_original.carry_same_body_q == u_mutant.carry_same_body_q);
+      assume (u_original.carry_same_tail_q == u_mutant.carry_same_tail_q);
     end
 
     assert (u_original.skid_valid_q == u_mutant.skid_valid_q);
+    assert (u_original.skid_empty_q == u_mutant.skid_empty_q);
     assert (u_original.skid_v_q == u_mutant.skid_v_q);
     assert (u_original.skid_inst_q == u_mutant.skid_inst_q);
     assert (u_original.skid_idx_q == u_mutant.skid_idx_q);
     assert (u_original.skid_end_q == u_mutant.skid_end_q);
     assert (u_original.skid_tail_q == u_mutant.skid_tail_q);
     assert (u_original.stage_valid_q == u_mutant.stage_valid_q);
-    assert (u_original.stage_v_q == u_mutant.stage_v_q);
     assert (u_original.stage_uop_q == u_mutant.stage_uop_q);
     assert (u_original.stage_idx_q == u_mutant.stage_idx_q);
-    assert (u_original.stage_end_q == u_mutant.stage_end_q);
 `ifdef RESET
     assert (after_reset_q || (u_original.stage_tail_q == u_mutant.stage_tail_q));
 `else
     assert (u_original.stage_tail_q == u_mutant.stage_tail_q);
 `endif
+    assert (u_original.stage_first_addi_q == u_mutant.stage_first_addi_q);
+    assert (u_original.stage_send_q == u_mutant.stage_send_q);
+    assert (u_original.stage_front_q == u_mutant.stage_front_q);
+    assert (u_original.stage_first_send_q == u_mutant.stage_first_send_q);
+    assert (u_original.stage_lead_send_q == u_mutant.stage_lead_send_q);
+    assert (u_original.stage_rank_q == u_mutant.stage_rank_q);
+    assert (u_original.stage_place_q == u_mutant.stage_place_q);
+    assert (u_original.stage_count_q == u_mutant.stage_count_q);
+    assert (u_original.stage_body_valid_q == u_mutant.stage_body_valid_q);
+    assert (u_original.stage_room_q == u_mutant.stage_room_q);
+    assert (u_original.stage_hold_q == u_mutant.stage_hold_q);
+    assert (u_original.stage_hold_pick_q == u_mutant.stage_hold_pick_q);
+    assert (u_original.stage_fault_q == u_mutant.stage_fault_q);
+    assert (u_original.stage_body_end_q == u_mutant.stage_body_end_q);
     assert (u_original.hold_valid_q == u_mutant.hold_valid_q);
     assert (u_original.hold_uop_q == u_mutant.hold_uop_q);
+    assert (u_original.hold_lower_q == u_mutant.hold_lower_q);
+    assert (u_original.fuse_lead_q == u_mutant.fuse_lead_q);
     assert (u_original.stopped_q == u_mutant.stopped_q);
     assert (u_original.carry_q.valid == u_mutant.carry_q.valid);
     assert (u_original.carry_q.v == u_mutant.carry_q.v);
@@ -140,6 +173,9 @@ module nfe_decode_equiv_top
     assert (u_original.carry_q.count == u_mutant.carry_q.count);
     assert (u_original.carry_q.ftq_idx == u_mutant.carry_q.ftq_idx);
     assert (u_original.carry_q.block_end == u_mutant.carry_q.block_end);
+    assert (u_original.carry_shift_q == u_mutant.carry_shift_q);
+    assert (u_original.carry_same_body_q == u_mutant.carry_same_body_q);
+    assert (u_original.carry_same_tail_q == u_mutant.carry_same_tail_q);
   end
 
 endmodule
