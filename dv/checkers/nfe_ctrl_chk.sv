@@ -21,6 +21,13 @@ module nfe_ctrl_chk
     input logic ind_we,
     input logic [IND_IDX_W-1:0] ind_wr_idx,
     input vaddr_t redirect_target,
+    input ftq_idx_t redirect_ftq_idx,
+    input logic [OFF_W-1:0] redirect_offset,
+    input logic applied_backend,
+    input logic applied_correction,
+    input logic applied_launch,
+    input ftq_idx_t applied_correction_idx,
+    input logic [OFF_W-1:0] applied_correction_offset,
     input logic train_held
 );
 
@@ -102,6 +109,10 @@ module nfe_ctrl_chk
   assert property (@(posedge clk_i) rst_i || !redirect_valid || redirect_flush_all == (redirect_cause != CAUSE_PREDECODE));
   assert property (@(posedge clk_i) rst_i || !past_valid || !redirect_valid || redirect_cause != CAUSE_PREDECODE || !halted_prev);
   assert property (@(posedge clk_i) rst_i || !past_valid || redirect_valid || redirect_halted == halted_prev);
+  assert property (@(posedge clk_i) rst_i || applied_backend == (redirect_valid && redirect_flush_all));
+  assert property (@(posedge clk_i) rst_i || applied_correction == (redirect_valid && redirect_cause == CAUSE_PREDECODE));
+  assert property (@(posedge clk_i) rst_i || applied_launch == (redirect_valid && redirect_cause != CAUSE_DEBUG_HALT));
+  assert property (@(posedge clk_i) rst_i || !applied_correction || (applied_correction_idx == redirect_ftq_idx && applied_correction_offset == redirect_offset));
 `else
   // training steps
   a_take_only_valid :
@@ -168,6 +179,21 @@ module nfe_ctrl_chk
       redirect_halted
   ));
 
+  // internal copies of the port flops
+  a_applied_backend :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      applied_backend == (redirect_valid && redirect_flush_all));
+  a_applied_correction :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      applied_correction == (redirect_valid && redirect_cause == CAUSE_PREDECODE));
+  a_applied_launch :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      applied_launch == (redirect_valid && redirect_cause != CAUSE_DEBUG_HALT));
+  a_applied_correction_place :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      applied_correction |-> applied_correction_idx == redirect_ftq_idx
+      && applied_correction_offset == redirect_offset);
+
   c_correction :
   cover property (@(posedge clk_i) disable iff (rst_i) redirect_valid && redirect_cause == CAUSE_PREDECODE);
   c_btb_write :
@@ -197,5 +223,12 @@ bind nfe_ctrl nfe_ctrl_chk u_ctrl_chk (
     .ind_we(train.ind_we),
     .ind_wr_idx(train.ind_idx),
     .redirect_target(redirect.target),
+    .redirect_ftq_idx(redirect.ftq_idx),
+    .redirect_offset(redirect.offset),
+    .applied_backend(applied_backend_q),
+    .applied_correction(applied_correction_q),
+    .applied_launch(applied_launch_q),
+    .applied_correction_idx(applied_correction_idx_q),
+    .applied_correction_offset(applied_correction_offset_q),
     .train_held(train_held)
 );

@@ -56,6 +56,11 @@ module nfe_ctrl
   logic correction_ok;
   logic recovering_q;
   logic recovery;
+  logic applied_backend_q;
+  logic applied_correction_q;
+  logic applied_launch_q;
+  ftq_idx_t applied_correction_idx_q;
+  logic [OFF_W-1:0] applied_correction_offset_q;
 
   assign cause_in = redirect_cause_e'(redirect_cause_i);
 
@@ -74,18 +79,18 @@ module nfe_ctrl
     logic applied_wrapped;
 
     corr_wrapped = correction.ftq_idx < ftq.tr_idx;
-    applied_wrapped = redirect.ftq_idx < ftq.tr_idx;
+    applied_wrapped = applied_correction_idx_q < ftq.tr_idx;
     if (corr_wrapped == applied_wrapped) begin
-      correction_younger = (correction.ftq_idx > redirect.ftq_idx)
-          || (correction.ftq_idx == redirect.ftq_idx && correction.offset > redirect.offset);
+      correction_younger = (correction.ftq_idx > applied_correction_idx_q)
+          || (correction.ftq_idx == applied_correction_idx_q
+              && correction.offset > applied_correction_offset_q);
     end else begin
       correction_younger = corr_wrapped;
     end
   end
 
   assign correction_ok = ports_open_q && correction.valid && !backend && !redirect.halted
-      && !(redirect.valid && redirect.flush_all)
-      && !(redirect.valid && redirect.cause == CAUSE_PREDECODE && correction_younger);
+      && !applied_backend_q && !(applied_correction_q && correction_younger);
 
   // registered redirect
   always_ff @(posedge clk_i) begin
@@ -95,6 +100,28 @@ module nfe_ctrl
     end else begin
       redirect.valid <= backend || correction_ok;
       if (backend) redirect.halted <= cause_in == CAUSE_DEBUG_HALT;
+    end
+  end
+
+  // The FTQ takes the redirect index at 100 ps, so the valid, cause and index flops drive the
+  // ports alone. Arbitration, training and the events read these copies instead, and each copy
+  // differs in function from its port flop to keep synthesis from merging the two.
+  always_ff @(posedge clk_i) begin
+    if (rst_i) begin
+      applied_backend_q <= 1'b0;
+      applied_correction_q <= 1'b0;
+      applied_launch_q <= 1'b0;
+    end else begin
+      applied_backend_q <= backend;
+      applied_correction_q <= correction_ok;
+      applied_launch_q <= (backend && cause_in != CAUSE_DEBUG_HALT) || correction_ok;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (correction_ok) begin
+      applied_correction_idx_q <= correction.ftq_idx;
+      applied_correction_offset_q <= correction.offset;
     end
   end
 
@@ -160,7 +187,7 @@ module nfe_ctrl
   logic train_take;
 
   // the FTQ qualifies the take with its own valid, so the take leaves from the hold flop alone
-  assign train_launch = redirect.valid && (redirect.cause != CAUSE_DEBUG_HALT);
+  assign train_launch = applied_launch_q;
   assign ftq.tr_take  = !train_held;
   assign train_take   = ftq.tr_valid && !train_held;
 
@@ -178,7 +205,7 @@ module nfe_ctrl
   );
 
   // stall events
-  assign recovery = redirect.valid || (recovering_q && !uop_delivered_i);
+  assign recovery = applied_backend_q || applied_correction_q || (recovering_q && !uop_delivered_i);
 
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
@@ -190,8 +217,8 @@ module nfe_ctrl
       event_o[EV_ICACHE_MISS] <= ev_icache_miss_i;
       event_o[EV_ITLB_MISS] <= ev_itlb_miss_i;
       event_o[EV_UOC_MISS] <= ev_uoc_miss_i;
-      event_o[EV_OVERRIDE_BUBBLE] <= ev_override_i && !redirect.valid;
-      event_o[EV_PREDECODE_CORRECTION] <= redirect.valid && redirect.cause == CAUSE_PREDECODE;
+      event_o[EV_OVERRIDE_BUBBLE] <= ev_override_i && !applied_backend_q && !applied_correction_q;
+      event_o[EV_PREDECODE_CORRECTION] <= applied_correction_q;
       event_o[EV_REDIRECT_RECOVERY] <= recovery;
       event_o[EV_FTQ_FULL] <= ev_ftq_full_i && !redirect.halted;
       event_o[EV_UOPQ_FULL] <= ev_uopq_full_i;
