@@ -4,4 +4,5 @@ rtl/fetch/nfe_icache_tags.sv
 rtl/fetch/nfe_icache_fill.sv
 rtl/fetch/nfe_icache_prefetch.sv
 rtl/fetch/nfe_icache_miss.sv
+rtl/fetch/nfe_icache_port.sv
 rtl/fetch/nfe_icache.sv

@@ -233,6 +233,7 @@ module nfe_icache
   logic launch_wide;
   logic launch_room;
   logic launch;
+  vaddr_t port_start;
   logic [IC_SET_W-1:0] launch_set_half0;
   logic f2_done;
   logic f2_next;
@@ -256,7 +257,7 @@ module nfe_icache
   assign launch_set_half0 = launch_start[5] ? launch_set + IC_SET_W'(1) : launch_set;
 
   // the match runs on the launch start; a lost target starts no walk
-  assign itlb_fetch.vaddr = launch_start;
+  assign itlb_fetch.vaddr = port_start;
   assign itlb_fetch.req = f2_valid_q && !f2_wide_q;
 
   // data and data parity, one macro per way and half; an install takes the macros of its way only
@@ -325,7 +326,7 @@ module nfe_icache
       f2_idx_q <= '0;
       f2_start_q <= '0;
       f2_set_next_q <= '0;
-      f2_end_limit_q <= '0;
+      f2_end_limit_q <= '1;
       f2_wide_q <= 1'b0;
       f2_row_valid_q <= '0;
       f2_blocked_q <= '0;
@@ -336,7 +337,7 @@ module nfe_icache
       f2_idx_q <= launch_idx;
       f2_start_q <= launch_start;
       f2_set_next_q <= launch_start[11:6] + IC_SET_W'(1);
-      f2_end_limit_q <= ~launch_start[4:1];
+      f2_end_limit_q <= (launch_start[5] && (launch_start[11:6] != '1)) ? ~launch_start[4:1] : '1;
       f2_wide_q <= launch_wide;
       f2_row_valid_q <= row_valid;
       f2_blocked_q <= install_ways;
@@ -363,6 +364,8 @@ module nfe_icache
   line_t [1:0] f2_line;
   logic f2_cross;
   logic port_cross;
+  logic [IC_SET_W-1:0] port_line_set;
+  logic [IC_WAY_W-1:0] port_line_way;
 
   assign f2_ppn = itlb_fetch.ppn;
   assign f2_set = f2_start_q[11:6];
@@ -388,13 +391,12 @@ module nfe_icache
   // The final end reaches the tag stage late, through the s1 bypass of the ftq read port. The
   // stage is therefore resolved for a block that stays in its line and for one that crosses,
   // and the crossing picks one answer at the end. It is computed twice, as a compare with the
-  // registered limit for the ports and as a sum for the queue, the misses and the drops, so that
-  // synthesis keeps the port copy apart and its fanout small.
+  // registered limit in nfe_icache_port for the ports and as a sum here for the queue, the
+  // misses and the drops, so that the port copy stays apart and its fanout small.
   logic f2_may_cross;
 
   assign f2_may_cross = f2_start_q[5] && (f2_set != '1);
   assign f2_cross = f2_may_cross && (({1'b0, f2_start_q[4:1]} + {1'b0, ftq_rd.pred.end_off}) >= 5'd16);
-  assign port_cross = f2_may_cross && (ftq_rd.pred.end_off > f2_end_limit_q);
 
   typedef struct packed {
     logic done;
@@ -524,39 +526,52 @@ module nfe_icache
   assign drop_valid = drop_request && !fence_i && !install_replace;
   assign drop_way = f2_result[f2_cross].drop_way;
 
-  // The ports that follow the final end are answered for each crossing, and f2_cross selects
-  // the answer right at the port. The install replacement stays outside the select because it is
-  // late too.
-  typedef struct packed {
-    logic lookup_valid;
-    logic lookup_fault;
-    logic [IC_SET_W-1:0] line_set;
-    logic [IC_WAY_W-1:0] line_way;
-    logic drop;
-    logic [IC_SET_W-1:0] drop_set;
-    logic [IC_WAY_W-1:0] drop_way;
-  } port_t;
-
-  port_t [1:0] port_at;
-  port_t port;
+  // The ports that follow the final end are answered for each crossing, and the crossing
+  // compare of nfe_icache_port selects the answer right at the port.
+  logic [1:0] port_done;
+  logic [1:0] port_fault;
+  logic [1:0] port_drop;
+  logic [1:0][IC_SET_W-1:0] port_drop_set;
+  logic [1:0][IC_WAY_W-1:0] port_drop_way;
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      port_at[c].lookup_valid = f2_result[c].done && !flush;
-      port_at[c].lookup_fault = f2_result[c].fault;
-      port_at[c].line_set = (c == 1) ? f2_set_next : f2_set;
-      port_at[c].line_way = f2_way[c];
-      port_at[c].drop = f2_result[c].drop;
-      port_at[c].drop_set = f2_result[c].drop_next ? f2_set_next : f2_set;
-      port_at[c].drop_way = f2_result[c].drop_way;
+      port_done[c] = f2_result[c].done;
+      port_fault[c] = f2_result[c].fault;
+      port_drop[c] = f2_result[c].drop;
+      port_drop_set[c] = f2_result[c].drop_next ? f2_set_next : f2_set;
+      port_drop_way[c] = f2_result[c].drop_way;
     end
   end
 
-  assign port = port_cross ? port_at[1] : port_at[0];
-
-  assign inval.valid = fence_i || install_replace || port.drop;
-  assign inval.set = install_replace ? install_set : port.drop_set;
-  assign inval.way = install_replace ? install_way : port.drop_way;
+  nfe_icache_port u_port (
+      .launch_queued_i  (launch_queued),
+      .queued_start_i   (launch_pend.start),
+      .fetch_start_i    (ftq.f_start),
+      .launch_start_o   (port_start),
+      .end_off_i        (ftq_rd.pred.end_off),
+      .end_limit_i      (f2_end_limit_q),
+      .flush_i          (flush),
+      .done_i           (port_done),
+      .fault_i          (port_fault),
+      .line_set_i       ({f2_set_next, f2_set}),
+      .line_way_i       (f2_way),
+      .drop_i           (port_drop),
+      .drop_set_i       (port_drop_set),
+      .drop_way_i       (port_drop_way),
+      .fence_i          (fence_i),
+      .install_replace_i(install_replace),
+      .install_set_i    (install_set),
+      .install_way_i    (install_way),
+      .cross_o          (port_cross),
+      .lookup_valid_o   (uoc_lookup.valid),
+      .lookup_fault_o   (uoc_lookup.fault),
+      .line_set_o       (port_line_set),
+      .line_way_o       (port_line_way),
+      .inval_valid_o    (inval.valid),
+      .inval_set_o      (inval.set),
+      .inval_way_o      (inval.way)
+  );
 
   // way select and alignment of the block to its first parcel
   logic [HALF_W-1:0] half_first;
@@ -608,19 +623,17 @@ module nfe_icache
   // every launch is looked up in the micro-op cache, and the lookup counts when the block leaves
   // the tag stage in the next cycle; a block that reads again is looked up again
   assign uoc_lookup.read = launch;
-  assign uoc_lookup.read_start = launch_start;
-  assign uoc_lookup.valid = port.lookup_valid;
+  assign uoc_lookup.read_start = port_start;
   assign uoc_lookup.ftq_idx = f2_idx_q;
   assign uoc_lookup.start = f2_start_q;
   assign uoc_lookup.pred = ftq_rd.pred;
-  assign uoc_lookup.fault = port.lookup_fault;
   assign uoc_lookup.translated = translate;
   assign uoc_lookup.asid = csr.satp[59:44];
   assign uoc_lookup.level = itlb_fetch.level;
   assign uoc_lookup.global_page = itlb_fetch.global_page;
   assign uoc_lookup.line_cross = port_cross;
-  assign uoc_lookup.line_set = {port.line_set, f2_set};
-  assign uoc_lookup.line_way = {port.line_way, f2_way[0]};
+  assign uoc_lookup.line_set = {port_line_set, f2_set};
+  assign uoc_lookup.line_way = {port_line_way, f2_way[0]};
 
   assign ftq_rd.idx = f2_idx_q;
 
