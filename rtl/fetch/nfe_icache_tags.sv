@@ -84,11 +84,15 @@ module nfe_icache_tags
     return {top, middle, bottom};
   endfunction
 
-  // a way with a parity error holds no line
+  // A way with a parity error holds no line. A way whose tag matches has the parity of the
+  // looked-up tag, so its stored parity bit is checked against that, which keeps the parity
+  // tree off the row read.
   function automatic logic [IC_WAYS-1:0] good_hits(row_t row, logic [PPN_W-1:0] tag);
     logic [IC_WAYS-1:0] hits;
+    logic parity;
+    parity = ^tag;
     for (int w = 0; w < IC_WAYS; w++) begin
-      hits[w] = row.valid[w] && (row.tag[w] == tag) && !(^{row.parity[w], row.tag[w]});
+      hits[w] = row.valid[w] && (row.tag[w] == tag) && (row.parity[w] == parity);
     end
     return hits;
   endfunction
