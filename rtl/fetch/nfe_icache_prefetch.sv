@@ -54,15 +54,20 @@ module nfe_icache_prefetch
   // new block
   logic pf_cross;
   logic [AHEAD_W:0] pf_lines;
+  logic room_one;
+  logic room_two;
   logic room;
   logic take;
   logic push;
   logic probe_done;
 
-  assign pf_cross = pf_start_i[5] && (pf_start_i[11:6] != '1) &&
-      (({1'b0, pf_start_i[5:1]} + 6'(pf_end_i)) >= 6'd32);
+  // the end arrives late, so the crossing is a compare with a limit from the start, and it
+  // selects between the two room checks of the registered count
+  assign pf_cross = pf_start_i[5] && (pf_start_i[11:6] != '1) && (pf_end_i > ~pf_start_i[4:1]);
   assign pf_lines = pf_cross ? (AHEAD_W + 1)'(2) : (AHEAD_W + 1)'(1);
-  assign room = (ahead_lines_q + pf_lines) <= (AHEAD_W + 1)'(IC_PREFETCH_LINES);
+  assign room_one = (ahead_lines_q + (AHEAD_W + 1)'(1)) <= (AHEAD_W + 1)'(IC_PREFETCH_LINES);
+  assign room_two = (ahead_lines_q + (AHEAD_W + 1)'(2)) <= (AHEAD_W + 1)'(IC_PREFETCH_LINES);
+  assign room = pf_cross ? room_two : room_one;
 
   // a block in translation holds a probe slot; the ftq takes only a valid block, so pf_take_o
   // leaves out pf_valid_i and the redirect, which arrive late
