@@ -356,7 +356,7 @@ module nfe_icache
   logic [IC_SET_W-1:0] f2_set;
   logic [IC_SET_W-1:0] f2_set_next;
   logic [1:0][IC_WAYS-1:0] f2_tag_bad;
-  logic [1:0][IC_WAYS-1:0] f2_match;
+  logic [1:0][IC_WAYS-1:0] f2_row_good;
   logic [1:0][IC_WAYS-1:0] f2_hits;
   logic [1:0] f2_hit;
   logic [1:0] f2_blocked_hit;
@@ -378,15 +378,21 @@ module nfe_icache
       for (int w = 0; w < IC_WAYS; w++) begin
         f2_tag_bad[r][w] = f2_row_valid_q[r][w] && !f2_blocked_q[w] &&
             (^{f2_row_parity_q[r][w], f2_row_tag_q[r][w]});
-        f2_match[r][w] = f2_row_valid_q[r][w] && (f2_row_tag_q[r][w] == f2_ppn) &&
-            !(^{f2_row_parity_q[r][w], f2_row_tag_q[r][w]});
+        f2_row_good[r][w] = f2_row_valid_q[r][w] && !(^{f2_row_parity_q[r][w], f2_row_tag_q[r][w]});
       end
-      f2_hits[r] = f2_match[r] & ~f2_blocked_q;
-      f2_hit[r] = |f2_hits[r];
-      f2_blocked_hit[r] = |(f2_match[r] & f2_blocked_q);
-      f2_way[r] = way_index(f2_hits[r]);
     end
   end
+
+  nfe_icache_match u_match (
+      .ppn_i        (f2_ppn),
+      .row_good_i   (f2_row_good),
+      .row_tag_i    (f2_row_tag_q),
+      .blocked_i    (f2_blocked_q),
+      .hits_o       (f2_hits),
+      .hit_o        (f2_hit),
+      .blocked_hit_o(f2_blocked_hit),
+      .way_o        (f2_way)
+  );
 
   // The final end reaches the tag stage late, through the s1 bypass of the ftq read port. The
   // stage is therefore resolved for a block that stays in its line and for one that crosses,
