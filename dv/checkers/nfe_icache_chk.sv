@@ -38,6 +38,14 @@ module nfe_icache_chk
     input logic pf_take_i,
     input logic ev_miss_i,
 
+    // prefetch take and the probe it waits for
+    input logic pf_take_ready_i,
+    input logic pf_probe_busy_i,
+    input logic pf_probe_done_i,
+    input logic pf_cross_i,
+    input logic pf_room_one_i,
+    input logic pf_room_two_i,
+
     input logic [IC_FILL_BUFS-1:0][2:0] fill_state_i,
     input logic [IC_FILL_BUFS-1:0][LINE_W-1:0] fill_line_i,
     input logic [IC_FILL_BUFS-1:0] fill_discard_i,
@@ -242,6 +250,11 @@ module nfe_icache_chk
         lookup_line_cross_i == f2_cross_i && lookup_line_set_i == f2_line_set_i &&
         lookup_line_way_i == f2_line_way_i);
 
+  prefetch_take_follows_probe :
+  assert property (@(posedge clk_i) disable iff (rst_i)
+    pf_take_i == (pf_take_ready_i && !(pf_probe_busy_i && !pf_probe_done_i) &&
+        (pf_cross_i ? pf_room_two_i : pf_room_one_i)));
+
   inval_follows_drop :
   assert property (@(posedge clk_i) disable iff (rst_i)
     inval_valid_i == (fence_i || install_replace_i || drop_valid_i));
@@ -392,6 +405,12 @@ bind nfe_icache nfe_icache_chk #(
     .f_take_i(ftq.f_take),
     .pf_take_i(ftq.pf_take),
     .ev_miss_i(ev_miss_o),
+    .pf_take_ready_i(u_prefetch.take_ready),
+    .pf_probe_busy_i(u_prefetch.probe_busy),
+    .pf_probe_done_i(u_prefetch.probe_done),
+    .pf_cross_i(u_prefetch.pf_cross),
+    .pf_room_one_i(u_prefetch.room_one),
+    .pf_room_two_i(u_prefetch.room_two),
     .fill_state_i(u_fill.state_q),
     .fill_line_i(u_fill.line_q),
     .fill_discard_i(u_fill.discard_q),

@@ -56,23 +56,19 @@ module nfe_icache_prefetch
   logic [AHEAD_W:0] pf_lines;
   logic room_one;
   logic room_two;
-  logic room;
+  logic [OFF_W-1:0] pf_limit;
+  logic take_ready;
   logic take;
   logic push;
   logic probe_done;
 
-  // the end arrives late, so the crossing is a compare with a limit from the start, and it
-  // selects between the two room checks of the registered count
-  assign pf_cross = pf_start_i[5] && (pf_start_i[11:6] != '1) && (pf_end_i > ~pf_start_i[4:1]);
+  // the end arrives late, so the crossing is a compare with a limit from the start
+  assign pf_limit = (pf_start_i[5] && (pf_start_i[11:6] != '1)) ? ~pf_start_i[4:1] : '1;
+  assign pf_cross = pf_end_i > pf_limit;
   assign pf_lines = pf_cross ? (AHEAD_W + 1)'(2) : (AHEAD_W + 1)'(1);
   assign room_one = (ahead_lines_q + (AHEAD_W + 1)'(1)) <= (AHEAD_W + 1)'(IC_PREFETCH_LINES);
   assign room_two = (ahead_lines_q + (AHEAD_W + 1)'(2)) <= (AHEAD_W + 1)'(IC_PREFETCH_LINES);
-  assign room = pf_cross ? room_two : room_one;
 
-  // a block in translation holds a probe slot; the ftq takes only a valid block, so pf_take_o
-  // leaves out pf_valid_i and the redirect, which arrive late
-  assign pf_take_o = !probe_valid_q[PROBE_DEPTH-1] &&
-      !(xlate_valid_q && probe_valid_q[0] && !probe_done) && room && !stop_i && !rst_i;
   assign take = pf_take_o && pf_valid_i && !flush_i;
 
   // a block the itlb cannot translate now, or whose page the pmp denies, is taken and not prefetched
@@ -95,8 +91,11 @@ module nfe_icache_prefetch
   // probe of the oldest block
   logic [1:0][LINE_W-1:0] probe_line;
   logic [1:0] need;
-  logic [1:0] covered;
+  logic [1:0] filling;
+  logic [1:0] uncovered;
   logic [1:0] missing;
+  logic alloc_free;
+  logic probe_busy;
 
   assign probe_line[0] = probe_line_q[0];
   assign probe_line[1] = probe_line_q[0] + LINE_W'(1);
@@ -106,21 +105,41 @@ module nfe_icache_prefetch
     need[0] = probe_valid_q[0];
     need[1] = probe_valid_q[0] && probe_cross_q[0];
     for (int k = 0; k < 2; k++) begin
-      covered[k] = probe_present_i[k];
+      filling[k] = 1'b0;
       for (int d = 0; d < 2; d++) begin
-        if (demand_alloc_i[d] && demand_line_i[d] == probe_line[k]) covered[k] = 1'b1;
+        if (demand_alloc_i[d] && demand_line_i[d] == probe_line[k]) filling[k] = 1'b1;
       end
       for (int b = 0; b < IC_FILL_BUFS; b++) begin
-        if (fill_cover_i[b] && fill_line_i[b] == probe_line[k]) covered[k] = 1'b1;
+        if (fill_cover_i[b] && fill_line_i[b] == probe_line[k]) filling[k] = 1'b1;
       end
-      missing[k] = need[k] && !covered[k];
+      uncovered[k] = need[k] && !filling[k];
+      missing[k]   = uncovered[k] && !probe_present_i[k];
     end
   end
 
   // one fill per cycle, demand misses first
-  assign alloc_o = (|missing) && fill_free_any_i && !(|demand_alloc_i) && !flush_i;
+  assign alloc_free = fill_free_any_i && !(|demand_alloc_i) && !flush_i;
+  assign alloc_o = (|missing) && alloc_free;
   assign alloc_line_o = missing[0] ? probe_line[0] : probe_line[1];
   assign probe_done = probe_valid_q[0] && (!(|missing) || (alloc_o && !(&missing)));
+
+  // A block in translation holds a probe slot, so the take also waits for a probe that stays.
+  // The ftq takes only a valid block, so pf_take_o leaves out pf_valid_i and the redirect, which
+  // arrive late.
+  assign take_ready = !probe_valid_q[PROBE_DEPTH-1] && room_one && !stop_i && !rst_i;
+  assign probe_busy = xlate_valid_q && probe_valid_q[0];
+
+  nfe_icache_prefetch_take u_take (
+      .end_i       (pf_end_i),
+      .limit_i     (pf_limit),
+      .ready_i     (take_ready),
+      .room_two_i  (room_two),
+      .probe_busy_i(probe_busy),
+      .uncovered_i (uncovered),
+      .present_i   (probe_present_i),
+      .alloc_free_i(alloc_free),
+      .take_o      (pf_take_o)
+  );
 
   logic [PROBE_DEPTH-1:0] probe_valid_next;
   logic [PROBE_DEPTH-1:0][LINE_W-1:0] probe_line_next;
