@@ -1,5 +1,5 @@
-// Synthesis maps a kept module on its own, and the late final end and the launch start are
-// then the deepest inputs that it sees, so their selects are mapped for delay rather than area.
+// Kept whole in synthesis, which then maps the selects on the late final end and launch start
+// for delay rather than area.
 (* keep_hierarchy *)
 module nfe_icache_port
   import nfe_pkg::*;
