@@ -99,25 +99,49 @@ module nfe_itlb
     return (top_bits == 3'b000) || (top_bits == 3'b111);
   endfunction
 
-  // lowest matching entry wins, so a stale overlapping superpage cannot mix ppns
-  function automatic answer_t lookup(
+  typedef struct packed {
+    logic [PPN_W-1:0] ppn;
+    logic [1:0] level;
+    logic global_page;
+    logic fault;
+  } leaf_t;
+
+  typedef struct packed {
+    answer_t answer;
+    logic [PPN_W-1:0] page;
+  } lookup_t;
+
+  localparam int unsigned TREE_DEPTH = $clog2(ITLB_ENTRIES);
+
+  // lowest matching entry wins, so a stale overlapping superpage cannot mix ppns. a tree of
+  // pairs picks it, which keeps the page a few gates behind the match for the pmp compare
+  function automatic lookup_t lookup(
       vaddr_t vaddr, logic [ITLB_ENTRIES-1:0] valid, entry_t [ITLB_ENTRIES-1:0] entries,
       logic [ASID_W-1:0] cur_asid, logic is_translate, logic is_user);
+    lookup_t result;
     answer_t answer;
-    logic [ITLB_ENTRIES-1:0] match;
-    logic [ITLB_ENTRIES-1:0] first;
-    entry_t found;
+    logic [TREE_DEPTH:0][ITLB_ENTRIES-1:0] any;
+    leaf_t [TREE_DEPTH:0][ITLB_ENTRIES-1:0] leaf;
     logic [VPN_W-1:0] vpn;
 
-    vpn = vaddr[38:12];
+    vpn  = vaddr[38:12];
+    any  = '0;
+    leaf = '0;
     for (int i = 0; i < ITLB_ENTRIES; i++) begin
-      match[i] = valid[i] && (entries[i].global_page || entries[i].asid == cur_asid) &&
+      any[0][i] = valid[i] && (entries[i].global_page || entries[i].asid == cur_asid) &&
           level_match(entries[i].vpn, entries[i].level, vpn);
+      leaf[0][i].ppn = page_ppn(entries[i].ppn, entries[i].level, vpn[17:0]);
+      leaf[0][i].level = entries[i].level;
+      leaf[0][i].global_page = entries[i].global_page;
+      leaf[0][i].fault = !(entries[i].exec && entries[i].accessed &&
+                           (is_user ? entries[i].user : !entries[i].user));
     end
-    first = match & (~match + ITLB_ENTRIES'(1));
-    found = '0;
-    for (int i = 0; i < ITLB_ENTRIES; i++) begin
-      if (first[i]) found = found | entries[i];
+
+    for (int depth = 0; depth < TREE_DEPTH; depth++) begin
+      for (int n = 0; n < (ITLB_ENTRIES >> (depth + 1)); n++) begin
+        any[depth+1][n]  = any[depth][2*n] || any[depth][2*n+1];
+        leaf[depth+1][n] = any[depth][2*n] ? leaf[depth][2*n] : leaf[depth][2*n+1];
+      end
     end
 
     answer = '0;
@@ -130,17 +154,24 @@ module nfe_itlb
     end else if (!canonical(vaddr[40:38])) begin
       answer.hit   = 1'b1;
       answer.fault = 1'b1;
-    end else if (|match) begin
+    end else if (any[TREE_DEPTH][0]) begin
       answer.hit = 1'b1;
-      answer.ppn = page_ppn(found.ppn, found.level, vpn[17:0]);
-      answer.level = found.level;
-      answer.global_page = found.global_page;
-      answer.fault = !(found.exec && found.accessed && (is_user ? found.user : !found.user));
+      answer.ppn = leaf[TREE_DEPTH][0].ppn;
+      answer.level = leaf[TREE_DEPTH][0].level;
+      answer.global_page = leaf[TREE_DEPTH][0].global_page;
+      answer.fault = leaf[TREE_DEPTH][0].fault;
     end
-    return answer;
+
+    // the pmp only needs the page of a hit without a fault
+    result.answer = answer;
+    result.page   = is_translate ? leaf[TREE_DEPTH][0].ppn : vaddr[PA_W-1:PAGE_OFF_W];
+    return result;
   endfunction
 
-  // lookups, registered and then checked against the pmp
+  // lookups, registered and then checked against the pmp, which compares the page in the
+  // lookup cycle
+  lookup_t fetch_lookup;
+  lookup_t prefetch_lookup;
   answer_t fetch_answer;
   answer_t prefetch_answer;
   answer_t fetch_answer_q;
@@ -156,13 +187,15 @@ module nfe_itlb
   ) && (record_vpn_q == fetch_port.vaddr[38:12]) && (record_asid_q == asid);
 
   always_comb begin
-    fetch_answer = lookup(fetch_port.vaddr, valid_q, entry_q, asid, translate, user_mode);
+    fetch_lookup = lookup(fetch_port.vaddr, valid_q, entry_q, asid, translate, user_mode);
+    prefetch_lookup = lookup(prefetch_port.vaddr, valid_q, entry_q, asid, translate, user_mode);
+    fetch_answer = fetch_lookup.answer;
+    prefetch_answer = prefetch_lookup.answer;
     if (record_match) begin
       fetch_answer.hit   = 1'b1;
       fetch_answer.fault = 1'b1;
       fetch_answer.cause = record_cause_q;
     end
-    prefetch_answer = lookup(prefetch_port.vaddr, valid_q, entry_q, asid, translate, user_mode);
   end
 
   // a lookup beside an install may miss on the entry being written, so it starts no walk
@@ -190,7 +223,7 @@ module nfe_itlb
       .cfg_i  (csr.pmpcfg),
       .addr_i (csr.pmpaddr),
       .priv_i (csr.priv),
-      .ppn_i  ({prefetch_answer_q.ppn, fetch_answer_q.ppn}),
+      .ppn_i  ({prefetch_lookup.page, fetch_lookup.page}),
       .allow_o(pmp_allow)
   );
 

@@ -13,91 +13,103 @@ module nfe_pmp
 );
 
   localparam int unsigned GRANULE_W = PAGE_OFF_W - 2;
-  localparam logic [1:0] MODE_OFF = 2'd0;
   localparam logic [1:0] MODE_TOR = 2'd1;
   localparam logic [1:0] MODE_NAPOT = 2'd3;
   localparam int unsigned CFG_X = 2;
   localparam int unsigned CFG_L = 7;
+  localparam int unsigned GROUP_W = 4;
+  localparam int unsigned GROUPS = PMP_ENTRIES / GROUP_W;
 
   typedef logic [PMP_ADDR_W-1:0] pmp_addr_t;
 
-  // tor keeps the two bounds, napot keeps base and compare mask
-  typedef struct packed {
-    logic [1:0] mode;
-    logic grant;
-    logic [PPN_W-1:0] low;
-    logic [PPN_W-1:0] high;
-  } region_t;
+  logic [PMP_ENTRIES-1:0] tor;
+  logic [PMP_ENTRIES-1:0] napot;
+  logic [PMP_ENTRIES-1:0] grant;
+  logic [PMP_ENTRIES-1:0][PPN_W-1:0] top;
+  logic [PMP_ENTRIES-1:0][PPN_W-1:0] base;
+  logic [PMP_ENTRIES-1:0][PPN_W-1:0] care;
 
-  region_t [PMP_ENTRIES-1:0] region_d;
-  region_t [PMP_ENTRIES-1:0] region_q;
-  logic machine_q;
-
-  // decode, one cycle behind the csr inputs
+  // decode
   always_comb begin
     for (int i = 0; i < PMP_ENTRIES; i++) begin
-      pmp_addr_t napot;
+      pmp_addr_t range;
       // verilator lint_off UNUSEDSIGNAL
-      pmp_addr_t care;
+      pmp_addr_t mask;
       // verilator lint_on UNUSEDSIGNAL
-      logic [PPN_W-1:0] below;
 
       // napot reads the bits under the granule as ones, tor as zeros
-      napot = addr_i[i] | pmp_addr_t'({(GRANULE_W - 1) {1'b1}});
-      care = ~(napot ^ (napot + pmp_addr_t'(1)));
-      below = (i == 0) ? '0 : addr_i[(i==0)?0 : i-1][PMP_ADDR_W-1:GRANULE_W];
+      range = addr_i[i] | pmp_addr_t'({(GRANULE_W - 1) {1'b1}});
+      mask = ~(range ^ (range + pmp_addr_t'(1)));
 
-      region_d[i].grant = cfg_i[i][CFG_X] || ((priv_i == PRIV_M) && !cfg_i[i][CFG_L]);
-      case (cfg_i[i][4:3])
-        MODE_TOR: begin
-          region_d[i].mode = MODE_TOR;
-          region_d[i].low  = below;
-          region_d[i].high = addr_i[i][PMP_ADDR_W-1:GRANULE_W];
-        end
-        MODE_NAPOT: begin
-          region_d[i].mode = MODE_NAPOT;
-          region_d[i].low  = napot[PMP_ADDR_W-1:GRANULE_W] & care[PMP_ADDR_W-1:GRANULE_W];
-          region_d[i].high = care[PMP_ADDR_W-1:GRANULE_W];
-        end
-        default: begin
-          region_d[i].mode = MODE_OFF;
-          region_d[i].low  = '0;
-          region_d[i].high = '0;
-        end
-      endcase
+      tor[i] = cfg_i[i][4:3] == MODE_TOR;
+      napot[i] = cfg_i[i][4:3] == MODE_NAPOT;
+      grant[i] = cfg_i[i][CFG_X] || ((priv_i == PRIV_M) && !cfg_i[i][CFG_L]);
+      top[i] = addr_i[i][PMP_ADDR_W-1:GRANULE_W];
+      base[i] = range[PMP_ADDR_W-1:GRANULE_W];
+      care[i] = mask[PMP_ADDR_W-1:GRANULE_W];
     end
   end
 
-  // the privilege is registered beside the regions, so no input reaches allow_o
+  // compare in the lookup cycle. a tor range runs from the top of the entry below, so one
+  // compare per entry serves both bounds
+  logic [PORTS-1:0][PMP_ENTRIES-1:0] below;
+  logic [PORTS-1:0][PMP_ENTRIES-1:0] match;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      for (int i = 0; i < PMP_ENTRIES; i++) begin
+        below[port][i] = ppn_i[port] < top[i];
+      end
+      for (int i = 0; i < PMP_ENTRIES; i++) begin
+        match[port][i] = (tor[i] && below[port][i] && (i == 0 || !below[port][(i==0)?0 : i-1])) ||
+            (napot[i] && ((ppn_i[port] ^ base[i]) & care[i]) == '0);
+      end
+    end
+  end
+
+  // lowest matching entry of each group, in the lookup cycle
+  logic [PORTS-1:0][GROUPS-1:0] group_match;
+  logic [PORTS-1:0][GROUPS-1:0] group_allow;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        logic [GROUP_W-1:0] member;
+        logic [GROUP_W-1:0] lowest;
+
+        member = match[port][g*GROUP_W+:GROUP_W];
+        lowest = member & (~member + GROUP_W'(1));
+        group_match[port][g] = |member;
+        group_allow[port][g] = |(lowest & grant[g*GROUP_W+:GROUP_W]);
+      end
+    end
+  end
+
+  // the groups are registered beside the answer and decided in the next cycle, so the allow
+  // outputs leave a short path from registers
+  logic [PORTS-1:0][GROUPS-1:0] group_match_q;
+  logic [PORTS-1:0][GROUPS-1:0] group_allow_q;
+  logic machine_q;
+
+  always_ff @(posedge clk_i) begin
+    group_match_q <= group_match;
+    group_allow_q <= group_allow;
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_i) begin
-      region_q  <= '0;
       machine_q <= 1'b0;
     end else begin
-      region_q  <= region_d;
       machine_q <= priv_i == PRIV_M;
     end
   end
 
-  // lowest matching entry decides; m mode obeys locked entries only
+  // lowest matching group decides; m mode obeys locked entries only
   for (genvar port = 0; port < PORTS; port++) begin : g_port
-    logic [PMP_ENTRIES-1:0] match;
-    logic [PMP_ENTRIES-1:0] first;
-    logic [PMP_ENTRIES-1:0] grant;
+    logic [GROUPS-1:0] first;
 
-    always_comb begin
-      for (int i = 0; i < PMP_ENTRIES; i++) begin
-        case (region_q[i].mode)
-          MODE_TOR: match[i] = (ppn_i[port] >= region_q[i].low) && (ppn_i[port] < region_q[i].high);
-          MODE_NAPOT: match[i] = (ppn_i[port] & region_q[i].high) == region_q[i].low;
-          default: match[i] = 1'b0;
-        endcase
-        grant[i] = region_q[i].grant;
-      end
-      first = match & (~match + PMP_ENTRIES'(1));
-    end
-
-    assign allow_o[port] = (|match) ? (|(first & grant)) : machine_q;
+    assign first = group_match_q[port] & (~group_match_q[port] + GROUPS'(1));
+    assign allow_o[port] = (|group_match_q[port]) ? (|(first & group_allow_q[port])) : machine_q;
   end
 
 endmodule
