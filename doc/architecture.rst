@@ -292,15 +292,16 @@ Translation and the I-cache
 with ASID and global bit. The fetch port and the prefetch port look up the
 address they present in every cycle, and the match is registered. A port raises
 its request in the next cycle, beside the answer, when its block uses that
-answer, and only a fetch-port request that misses starts a walk. In the cycle
-of the answer the PMP check (``nfe_pmp``) runs on the registered physical page
-and its result joins the answer, so the CAM match and the 16 range compares sit
-in different cycles. ``nfe_pmp`` decodes ``pmpcfg_i`` and ``pmpaddr_i`` into
-registered per-entry bounds (TOR) or base and mask (NAPOT), one cycle behind
-the inputs, and registers beside them whether each entry allows the fetch at
-the current privilege and whether that privilege is M, so no input reaches the
-answer in the same cycle. That is safe because every PMP write and every
-privilege change arrive with a redirect, which flushes every block in flight.
+answer, and only a fetch-port request that misses starts a walk. In the lookup
+cycle ``nfe_pmp`` decodes ``pmpcfg_i`` and ``pmpaddr_i`` and compares the page
+of the matching entry with every PMP entry, with one less-than compare per
+entry that also serves as the lower bound of the TOR entry above it, and a
+masked compare for NAPOT. For each group of four entries it registers beside
+the answer whether one matched and whether the lowest match allows the fetch,
+and whether the privilege is M. In the answer cycle the lowest matching group
+decides, so no input reaches the answer in the same cycle. A result taken one
+cycle before its answer is safe because every PMP write and every privilege
+change arrive with a redirect, which flushes every block in flight.
 Only the fetch port sends misses to the L2 TLB, one at a time, from the
 registered answer. A lookup in the cycle of an install starts no walk, because
 it cannot see the entry being written. A walk outstanding at an SFENCE.VMA is
