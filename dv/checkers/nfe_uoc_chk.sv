@@ -33,6 +33,7 @@ module nfe_uoc_chk
     input logic stream_valid_i,
     input logic stream_write_i,
     input logic [UOPQ_IN_W-1:0] stream_uop_v_i,
+    input uop_t [UOPQ_IN_W-1:0] stream_uop_i,
     input ftq_idx_t stream_idx_i,
     input logic stream_block_end_i,
     input logic [STREAM_DEPTH-1:0] out_valid_i,
@@ -52,6 +53,10 @@ module nfe_uoc_chk
     input logic stream_waiting_i,
     input logic stream_head_done_i,
     input logic [STREAM_DEPTH_W-1:0] stream_rd_i,
+    input vaddr_t stream_start_i,
+    input uoc_pick_t [BLOCK_UOPS-1:0] stream_pick_i,
+    input logic stream_group_i,
+    input logic [STREAM_W-1:0][1:0][WAYS-1:0][LINE_UOPS-1:0] stream_take_i,
 
     input logic ev_miss_i,
 
@@ -289,6 +294,39 @@ module nfe_uoc_chk
       open_q[stream_idx_i] || (load_i && (load_idx_i == stream_idx_i)))
   else $error("nfe_uoc: stream write of block %0d without a hit decision", stream_idx_i);
 
+  // the one-hot selects and the places in the page, registered in the cycle before for the head
+  // or in the decision for a new hit, follow the picks of the group that the stream stage presents
+  logic [STREAM_W-1:0][1:0][WAYS-1:0][LINE_UOPS-1:0] take_expected;
+  logic [STREAM_W-1:0] place_wrong;
+
+  always_comb begin
+    take_expected = '0;
+    place_wrong   = '0;
+    for (int lane = 0; lane < STREAM_W; lane++) begin
+      uoc_pick_t pick;
+      logic borrow;
+      logic [OFF_W-1:0] offset;
+      logic [PAGE_OFF_W-1:OFF_W+1] upper;
+      pick = stream_pick_i[{stream_group_i, 3'(lane)}];
+      take_expected[lane][stream_start_i[5]^pick.parcel[4]][pick.way][pick.slot] = 1'b1;
+      {borrow, offset} = {1'b0, pick.parcel[OFF_W-1:0]} - {1'b0, stream_start_i[OFF_W:1]};
+      upper = stream_start_i[PAGE_OFF_W-1:OFF_W+1] + (PAGE_OFF_W - OFF_W - 1)'(borrow);
+      if (stream_uop_v_i[lane] &&
+          ((stream_uop_i[lane].pc != {stream_start_i[VA_W-1:PAGE_OFF_W], upper,
+                                      pick.parcel[OFF_W-1:0], stream_start_i[0]}) ||
+           (stream_uop_i[lane].offset != offset))) begin
+        place_wrong[lane] = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (rst_i)
+      stream_valid_i |-> (stream_take_i == take_expected))
+  else $error("nfe_uoc: stream lane selects differ from the picks of block %0d", stream_idx_i);
+
+  assert property (@(posedge clk_i) disable iff (rst_i) stream_valid_i |-> (place_wrong == '0))
+  else $error("nfe_uoc: stream lane pc or offset differ from the picks of block %0d", stream_idx_i);
+
   // stream lanes packed from lane 0, at least one micro-op per write
   assert property (@(posedge clk_i) disable iff (rst_i)
       stream_valid_i |-> (stream_uop_v_i != '0) && ((stream_uop_v_i & (stream_uop_v_i + 1'b1)) == '0))
@@ -416,6 +454,7 @@ bind nfe_uoc nfe_uoc_chk #(
     .stream_valid_i(stream.held),
     .stream_write_i(stream.valid),
     .stream_uop_v_i(stream.uop_v),
+    .stream_uop_i(stream.uop),
     .stream_idx_i(stream.ftq_idx),
     .stream_block_end_i(stream.block_end),
     .out_valid_i(out_valid),
@@ -434,6 +473,10 @@ bind nfe_uoc nfe_uoc_chk #(
     .stream_waiting_i(u_stream.waiting),
     .stream_head_done_i(u_stream.head_done),
     .stream_rd_i(u_stream.rd_q),
+    .stream_start_i(u_stream.cur.start),
+    .stream_pick_i(u_stream.cur.pick),
+    .stream_group_i(u_stream.cur_group),
+    .stream_take_i(u_stream.take),
     .ev_miss_i(ev_miss_o),
     .tag_valid_i(tag_valid),
     .tag_i(tag_state),

@@ -106,6 +106,9 @@ module nfe_uoc
   logic [BLOCK_UOP_W-1:0] load_count;
   uoc_pick_t [BLOCK_UOPS-1:0] load_pick;
   logic [HIT_SEQ_W-1:0] load_seq;
+  logic [STREAM_W-1:0][1:0][WAYS-1:0][LINE_UOPS-1:0] load_take;
+  logic [STREAM_W-1:0][PAGE_OFF_W-1:0] load_page_off;
+  logic [STREAM_W-1:0][OFF_W-1:0] load_offset;
   logic [HIT_SEQ_W-1:0] align_seq;
   logic [STREAM_DEPTH_W:0] out_count;
   way_mask_t [1:0] out_held;
@@ -158,6 +161,9 @@ module nfe_uoc
       .load_set_o(load_set),
       .load_ways_o(load_ways),
       .load_seq_o(load_seq),
+      .load_take_o(load_take),
+      .load_page_off_o(load_page_off),
+      .load_offset_o(load_offset),
       .align_seq_o(align_seq),
       .out_count_i(out_count),
       .out_write_i(stream.valid),
@@ -188,6 +194,9 @@ module nfe_uoc
       .load_set_i(load_set),
       .load_ways_i(load_ways),
       .load_seq_i(load_seq),
+      .load_take_i(load_take),
+      .load_page_off_i(load_page_off),
+      .load_offset_i(load_offset),
       .align_seq_i(align_seq),
       .rdata_i(rdata),
       .capture_i(capture),

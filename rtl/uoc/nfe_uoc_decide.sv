@@ -47,6 +47,9 @@ module nfe_uoc_decide
     output logic [1:0][SET_W-1:0] load_set_o,
     output logic [1:0][WAYS-1:0] load_ways_o,
     output logic [HIT_SEQ_W-1:0] load_seq_o,
+    output logic [STREAM_W-1:0][1:0][WAYS-1:0][LINE_UOPS-1:0] load_take_o,
+    output logic [STREAM_W-1:0][PAGE_OFF_W-1:0] load_page_off_o,
+    output logic [STREAM_W-1:0][OFF_W-1:0] load_offset_o,
     output logic [HIT_SEQ_W-1:0] align_seq_o,
 
     // state of the stream stage, from its registers
@@ -415,6 +418,9 @@ module nfe_uoc_decide
   vaddr_t load_target_q;
   logic [BLOCK_UOP_W-1:0] load_count_q;
   uoc_pick_t [BLOCK_UOPS-1:0] load_pick_q;
+  logic [STREAM_W-1:0][1:0][WAYS-1:0][LINE_UOPS-1:0] load_take_q;
+  logic [STREAM_W-1:0][PAGE_OFF_W-1:0] load_page_off_q;
+  logic [STREAM_W-1:0][OFF_W-1:0] load_offset_q;
   logic [1:0][SET_W-1:0] load_set_q;
   way_mask_t [1:0] load_ways_q;
   logic out_space;
@@ -767,6 +773,36 @@ module nfe_uoc_decide
     data_clr_ways_q <= cand.ways;
   end
 
+  // capture register of each lane of the first group, one-hot, and the lane's place in the page, so
+  // that the stream stage presents a hit that passes straight through without a decode or an adder
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < STREAM_W; lane++) begin
+      uoc_pick_t pick;
+      logic bank;
+      logic borrow;
+      logic [OFF_W-1:0] offset;
+      logic [PAGE_OFF_W-1:OFF_W+1] upper;
+
+      pick = cand.pick[entry_sel][lane];
+      bank = cand.start[5] ^ pick.parcel[4];
+
+      // a parcel below the start parcel lies in the next 32 bytes
+      {borrow, offset} = {1'b0, pick.parcel[OFF_W-1:0]} - {1'b0, cand.start[OFF_W:1]};
+      upper = cand.start[PAGE_OFF_W-1:OFF_W+1] + (PAGE_OFF_W - OFF_W - 1)'(borrow);
+      load_offset_q[lane]   <= offset;
+      load_page_off_q[lane] <= {upper, pick.parcel[OFF_W-1:0], cand.start[0]};
+
+      for (int b = 0; b < 2; b++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          for (int s = 0; s < LINE_UOPS; s++) begin
+            load_take_q[lane][b][way][s] <= (bank == b[0]) && (pick.way == SLOT_W'(way)) &&
+                (pick.slot == SLOT_W'(s));
+          end
+        end
+      end
+    end
+  end
+
   // hits are numbered in order, so a predecode correction can keep those that align has taken
   logic pop;
 
@@ -882,6 +918,9 @@ module nfe_uoc_decide
   assign load_set_o = load_set_q;
   assign load_ways_o = load_ways_q;
   assign load_seq_o = load_seq_q;
+  assign load_take_o = load_take_q;
+  assign load_page_off_o = load_page_off_q;
+  assign load_offset_o = load_offset_q;
   assign align_seq_o = align_seq_q;
 
   // parity clears, registered

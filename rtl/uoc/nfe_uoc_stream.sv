@@ -21,6 +21,9 @@ module nfe_uoc_stream
     input logic [1:0][SET_W-1:0] load_set_i,
     input logic [1:0][WAYS-1:0] load_ways_i,
     input logic [HIT_SEQ_W-1:0] load_seq_i,
+    input logic [STREAM_W-1:0][1:0][WAYS-1:0][LINE_UOPS-1:0] load_take_i,
+    input logic [STREAM_W-1:0][PAGE_OFF_W-1:0] load_page_off_i,
+    input logic [STREAM_W-1:0][OFF_W-1:0] load_offset_i,
 
     // number of the next hit that align takes
     input logic [HIT_SEQ_W-1:0] align_seq_i,
@@ -109,54 +112,35 @@ module nfe_uoc_stream
   assign head = hit_q[rd_q];
   assign cur = waiting ? head : load;
 
-  // selects of each lane, decoded from the head and from the new hit apart and chosen after the
-  // decode, because the new hit arrives late
-  logic [STREAM_W-1:0][OFF_W-1:0] lane_parcel;
-  logic [STREAM_W-1:0] lane_bank;
-  logic [STREAM_W-1:0][WAYS-1:0][LINE_UOPS-1:0] take;
+  // each lane takes one capture register through a one-hot select. The select of the head is
+  // registered in the cycle before, and that of a new hit comes registered from the decision
+  logic [STREAM_W-1:0][1:0][WAYS-1:0][LINE_UOPS-1:0] take_q;
+  logic [STREAM_W-1:0][1:0][WAYS-1:0][LINE_UOPS-1:0] take_next;
+  logic [STREAM_W-1:0][1:0][WAYS-1:0][LINE_UOPS-1:0] take;
   logic [STREAM_W-1:0][KEPT_W-1:0] selected;
 
-  always_comb begin
-    for (int lane = 0; lane < STREAM_W; lane++) begin
-      uoc_pick_t head_pick;
-      uoc_pick_t load_pick;
-      logic head_bank;
-      logic load_bank;
-
-      head_pick = head.pick[{group_q, 3'(lane)}];
-      load_pick = load_pick_i[lane];
-      head_bank = head.start[5] ^ head_pick.parcel[4];
-      load_bank = load_start_i[5] ^ load_pick.parcel[4];
-      lane_parcel[lane] = waiting ? head_pick.parcel[OFF_W-1:0] : load_pick.parcel[OFF_W-1:0];
-      lane_bank[lane] = waiting ? head_bank : load_bank;
-      for (int way = 0; way < WAYS; way++) begin
-        for (int s = 0; s < LINE_UOPS; s++) begin
-          logic head_take;
-          logic load_take;
-
-          head_take = (head_pick.way == SLOT_W'(way)) && (head_pick.slot == SLOT_W'(s));
-          load_take = (load_pick.way == SLOT_W'(way)) && (load_pick.slot == SLOT_W'(s));
-          take[lane][way][s] = waiting ? head_take : load_take;
-        end
-      end
-    end
+  always_ff @(posedge clk_i) begin
+    take_q <= take_next;
   end
 
-  // capture registers of each lane, bank last
+  assign take = waiting ? take_q : load_take_i;
+
   always_comb begin
     for (int lane = 0; lane < STREAM_W; lane++) begin
-      logic [1:0][KEPT_W-1:0] by_bank;
+      logic [1:0][WAYS-1:0][KEPT_W-1:0] by_way;
 
-      by_bank = '0;
+      by_way = '0;
       for (int bank = 0; bank < 2; bank++) begin
         for (int way = 0; way < WAYS; way++) begin
           for (int s = 0; s < LINE_UOPS; s++) begin
-            by_bank[bank] |= {KEPT_W{take[lane][way][s]}} & cap_q[bank][way][s];
+            by_way[bank][way] |= {KEPT_W{take[lane][bank][way][s]}} & cap_q[bank][way][s];
           end
         end
       end
-      selected[lane] = ({KEPT_W{lane_bank[lane]}} & by_bank[1]) |
-          ({KEPT_W{!lane_bank[lane]}} & by_bank[0]);
+      selected[lane] = '0;
+      for (int bank = 0; bank < 2; bank++) begin
+        for (int way = 0; way < WAYS; way++) selected[lane] |= by_way[bank][way];
+      end
     end
   end
 
@@ -175,6 +159,10 @@ module nfe_uoc_stream
   always_comb begin
     for (int lane = 0; lane < STREAM_W; lane++) begin
       logic [BLOCK_UOP_W-1:0] position;
+      logic head_v;
+      logic head_last;
+      logic load_v;
+      logic load_last;
       logic [OFF_W-1:0] parcel;
       uoc_uop_t stored;
       logic borrow;
@@ -182,18 +170,26 @@ module nfe_uoc_stream
       logic [PAGE_OFF_W-1:OFF_W+1] upper;
       logic [PAGE_OFF_W-1:0] page_off;
 
-      position = {1'b0, cur_group, 3'd0} + BLOCK_UOP_W'(lane);
-      parcel = lane_parcel[lane];
-      stored = uoc_uop_t'({selected[lane], 1'b0});
+      // the fields of a new hit arrive late, so its lanes are judged apart and chosen last. Its
+      // places in the page come registered from the decision
+      position = {1'b0, group_q, 3'd0} + BLOCK_UOP_W'(lane);
+      head_v = (position < head.count) && !position[4];
+      head_last = (position + BLOCK_UOP_W'(1) == head.count);
+      load_v = (BLOCK_UOP_W'(lane) < load_count_i);
+      load_last = (BLOCK_UOP_W'(lane + 1) == load_count_i);
 
       // a parcel below the start parcel lies in the next 32 bytes
-      {borrow, offset} = {1'b0, parcel} - {1'b0, cur.start[OFF_W:1]};
-      upper = cur.start[PAGE_OFF_W-1:OFF_W+1] + (PAGE_OFF_W - OFF_W - 1)'(borrow);
-      page_off = {upper, parcel, cur.start[0]};
+      parcel = head.pick[{group_q, 3'(lane)}].parcel[OFF_W-1:0];
+      {borrow, offset} = {1'b0, parcel} - {1'b0, head.start[OFF_W:1]};
+      upper = head.start[PAGE_OFF_W-1:OFF_W+1] + (PAGE_OFF_W - OFF_W - 1)'(borrow);
+      page_off = {upper, parcel, head.start[0]};
 
-      lane_v[lane] = (position < cur.count) && !position[4];
+      stored = uoc_uop_t'({selected[lane], 1'b0});
+
+      lane_v[lane] = waiting ? head_v : load_v;
       lane_uop[lane] = '0;
-      lane_uop[lane].pc = {cur.start[VA_W-1:PAGE_OFF_W], page_off};
+      lane_uop[lane].pc = waiting ? {head.start[VA_W-1:PAGE_OFF_W], page_off} :
+          {load_start_i[VA_W-1:PAGE_OFF_W], load_page_off_i[lane]};
       lane_uop[lane].instr = stored.instr;
       lane_uop[lane].einstr = stored.einstr;
       lane_uop[lane].instr2 = stored.instr2;
@@ -215,12 +211,11 @@ module nfe_uoc_stream
       lane_uop[lane].imm = stored.imm;
       parity_unused[lane] = stored.parity;
       lane_uop[lane].ftq_idx = cur.idx;
-      lane_uop[lane].offset = offset;
-      if (position + BLOCK_UOP_W'(1) == cur.count) begin
-        lane_uop[lane].last = 1'b1;
-        lane_uop[lane].pred_taken = cur.taken;
-        lane_uop[lane].pred_target = cur.target;
-      end
+      lane_uop[lane].offset = waiting ? offset : load_offset_i[lane];
+      lane_uop[lane].last = waiting ? head_last : load_last;
+      lane_uop[lane].pred_taken = waiting ? (head_last && head.taken) : (load_last && load_taken_i);
+      lane_uop[lane].pred_target = waiting ? (head_last ? head.target : '0) :
+          (load_last ? load_target_i : '0);
     end
   end
 
@@ -269,8 +264,32 @@ module nfe_uoc_stream
   end
 
   logic enqueue;
+  logic [STREAM_DEPTH_W-1:0] rd_next;
+  logic [STREAM_DEPTH_W-1:0] wr_next;
+  logic [STREAM_DEPTH_W:0] count_next;
+  logic group_next;
 
   assign enqueue = load_i && !redirect.valid && !(!waiting && head_done);
+
+  always_comb begin
+    rd_next = rd_q;
+    wr_next = wr_q;
+    group_next = group_q;
+    if (correction) begin
+      rd_next = rd_q + STREAM_DEPTH_W'(waiting && head_done);
+      wr_next = rd_q + STREAM_DEPTH_W'(kept);
+      count_next = kept - (STREAM_DEPTH_W + 1)'(waiting && head_done);
+      if (head_done) group_next = 1'b0;
+      else if (accept && waiting) group_next = 1'b1;
+    end else begin
+      if (enqueue) wr_next = wr_q + STREAM_DEPTH_W'(1);
+      if (waiting && head_done) rd_next = rd_q + STREAM_DEPTH_W'(1);
+      count_next = count_q + (STREAM_DEPTH_W + 1)'(enqueue) -
+          (STREAM_DEPTH_W + 1)'(waiting && head_done);
+      if (head_done) group_next = 1'b0;
+      else if (accept) group_next = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (rst_i || flush_all) begin
@@ -278,24 +297,48 @@ module nfe_uoc_stream
       wr_q <= '0;
       count_q <= '0;
       group_q <= 1'b0;
-    end else if (correction) begin
-      rd_q <= rd_q + STREAM_DEPTH_W'(waiting && head_done);
-      wr_q <= rd_q + STREAM_DEPTH_W'(kept);
-      count_q <= kept - (STREAM_DEPTH_W + 1)'(waiting && head_done);
-      if (head_done) group_q <= 1'b0;
-      else if (accept && waiting) group_q <= 1'b1;
     end else begin
-      if (enqueue) wr_q <= wr_q + STREAM_DEPTH_W'(1);
-      if (waiting && head_done) rd_q <= rd_q + STREAM_DEPTH_W'(1);
-      count_q <= count_q + (STREAM_DEPTH_W + 1)'(enqueue) -
-          (STREAM_DEPTH_W + 1)'(waiting && head_done);
-      if (head_done) group_q <= 1'b0;
-      else if (accept) group_q <= 1'b1;
+      rd_q <= rd_next;
+      wr_q <= wr_next;
+      count_q <= count_next;
+      group_q <= group_next;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (enqueue) hit_q[wr_q] <= load;
+  end
+
+  // selects of the head of the next cycle, which is the new hit when it is written to an empty
+  // queue
+  uoc_pick_t [BLOCK_UOPS-1:0] head_pick_next;
+  logic head_bank_next;
+
+  always_comb begin
+    head_pick_next = hit_q[rd_next].pick;
+    head_bank_next = hit_q[rd_next].start[5];
+    if (enqueue && (wr_q == rd_next)) begin
+      head_pick_next = load.pick;
+      head_bank_next = load.start[5];
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < STREAM_W; lane++) begin
+      uoc_pick_t pick;
+      logic bank;
+
+      pick = head_pick_next[{group_next, 3'(lane)}];
+      bank = head_bank_next ^ pick.parcel[4];
+      for (int b = 0; b < 2; b++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          for (int s = 0; s < LINE_UOPS; s++) begin
+            take_next[lane][b][way][s] = (bank == b[0]) && (pick.way == SLOT_W'(way)) &&
+                (pick.slot == SLOT_W'(s));
+          end
+        end
+      end
+    end
   end
 
   // held capture registers by bank, from the registers. A waiting head in its last group is given
@@ -327,7 +370,8 @@ module nfe_uoc_stream
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{rdata_i, parity_unused, cur.pick, cur.set, cur.ways, cur.seq};
+  assign unused = ^{rdata_i, parity_unused, cur.start, cur.taken, cur.target, cur.pick, cur.set,
+                    cur.ways, cur.seq};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -95,6 +95,9 @@ module nfe_uoc_decide_part
     output logic [1:0][SET_W-1:0] load_set_o,
     output logic [1:0][WAYS-1:0] load_ways_o,
     output logic [HIT_SEQ_W-1:0] load_seq_o,
+    output logic [STREAM_W-1:0][1:0][WAYS-1:0][LINE_UOPS-1:0] load_take_o,
+    output logic [STREAM_W-1:0][PAGE_OFF_W-1:0] load_page_off_o,
+    output logic [STREAM_W-1:0][OFF_W-1:0] load_offset_o,
     output logic [HIT_SEQ_W-1:0] align_seq_o,
 
     // state of the stream stage, from its registers
@@ -206,6 +209,9 @@ module nfe_uoc_decide_part
       .load_set_o(load_set_o),
       .load_ways_o(load_ways_o),
       .load_seq_o(load_seq_o),
+      .load_take_o(load_take_o),
+      .load_page_off_o(load_page_off_o),
+      .load_offset_o(load_offset_o),
       .align_seq_o(align_seq_o),
       .out_count_i(out_count_i),
       .out_write_i(out_write_i),

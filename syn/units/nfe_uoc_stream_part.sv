@@ -40,6 +40,9 @@ module nfe_uoc_stream_part
     input logic [1:0][SET_W-1:0] load_set_i,
     input logic [1:0][WAYS-1:0] load_ways_i,
     input logic [HIT_SEQ_W-1:0] load_seq_i,
+    input logic [STREAM_W-1:0][1:0][WAYS-1:0][LINE_UOPS-1:0] load_take_i,
+    input logic [STREAM_W-1:0][PAGE_OFF_W-1:0] load_page_off_i,
+    input logic [STREAM_W-1:0][OFF_W-1:0] load_offset_i,
 
     // number of the next hit that align takes
     input logic [HIT_SEQ_W-1:0] align_seq_i,
@@ -120,6 +123,9 @@ module nfe_uoc_stream_part
       .load_set_i(load_set_i),
       .load_ways_i(load_ways_i),
       .load_seq_i(load_seq_i),
+      .load_take_i(load_take_i),
+      .load_page_off_i(load_page_off_i),
+      .load_offset_i(load_offset_i),
       .align_seq_i(align_seq_i),
       .rdata_i(rdata_i),
       .capture_i(capture_i),
