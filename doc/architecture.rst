@@ -731,7 +731,12 @@ will read, so a captured line is never stale.
 
 The stream stage keeps up to four decided hits in order, each with its
 micro-op positions, and writes the oldest to the queue, taking a second cycle
-for a block of more than eight micro-ops. A hit may reach the queue before
+for a block of more than eight micro-ops. Each lane takes its micro-op from one
+capture register slot through a one-hot select. The stream stage registers the
+selects and the page offsets of the lanes of the hit that will be at its head
+in the next cycle, and the decision registers those of the first group of the
+hit it decides, so a hit that passes straight through to the queue needs no
+decoder or adder on the way. A hit may reach the queue before
 ``nfe_align`` takes the block, since the queue admits blocks in FTQ order. Hits
 are numbered as they are decided, and a predecode correction keeps the hits
 that ``nfe_align`` has taken. While the queue takes a block in every cycle,

@@ -112,15 +112,22 @@ module nfe_uoc_stream
   assign head = hit_q[rd_q];
   assign cur = waiting ? head : load;
 
-  // each lane takes one capture register through a one-hot select. The select of the head is
-  // registered in the cycle before, and that of a new hit comes registered from the decision
+  // each lane takes one capture register through a one-hot select. The select and the place in
+  // the page of the head are registered in the cycle before, and those of a new hit come
+  // registered from the decision
   logic [STREAM_W-1:0][1:0][WAYS-1:0][LINE_UOPS-1:0] take_q;
   logic [STREAM_W-1:0][1:0][WAYS-1:0][LINE_UOPS-1:0] take_next;
+  logic [STREAM_W-1:0][PAGE_OFF_W-1:0] page_off_q;
+  logic [STREAM_W-1:0][PAGE_OFF_W-1:0] page_off_next;
+  logic [STREAM_W-1:0][OFF_W-1:0] offset_q;
+  logic [STREAM_W-1:0][OFF_W-1:0] offset_next;
   logic [STREAM_W-1:0][1:0][WAYS-1:0][LINE_UOPS-1:0] take;
   logic [STREAM_W-1:0][KEPT_W-1:0] selected;
 
   always_ff @(posedge clk_i) begin
     take_q <= take_next;
+    page_off_q <= page_off_next;
+    offset_q <= offset_next;
   end
 
   assign take = waiting ? take_q : load_take_i;
@@ -163,32 +170,20 @@ module nfe_uoc_stream
       logic head_last;
       logic load_v;
       logic load_last;
-      logic [OFF_W-1:0] parcel;
       uoc_uop_t stored;
-      logic borrow;
-      logic [OFF_W-1:0] offset;
-      logic [PAGE_OFF_W-1:OFF_W+1] upper;
-      logic [PAGE_OFF_W-1:0] page_off;
 
-      // the fields of a new hit arrive late, so its lanes are judged apart and chosen last. Its
-      // places in the page come registered from the decision
+      // the fields of a new hit arrive late, so its lanes are judged apart and chosen last
       position = {1'b0, group_q, 3'd0} + BLOCK_UOP_W'(lane);
       head_v = (position < head.count) && !position[4];
       head_last = (position + BLOCK_UOP_W'(1) == head.count);
       load_v = (BLOCK_UOP_W'(lane) < load_count_i);
       load_last = (BLOCK_UOP_W'(lane + 1) == load_count_i);
 
-      // a parcel below the start parcel lies in the next 32 bytes
-      parcel = head.pick[{group_q, 3'(lane)}].parcel[OFF_W-1:0];
-      {borrow, offset} = {1'b0, parcel} - {1'b0, head.start[OFF_W:1]};
-      upper = head.start[PAGE_OFF_W-1:OFF_W+1] + (PAGE_OFF_W - OFF_W - 1)'(borrow);
-      page_off = {upper, parcel, head.start[0]};
-
       stored = uoc_uop_t'({selected[lane], 1'b0});
 
       lane_v[lane] = waiting ? head_v : load_v;
       lane_uop[lane] = '0;
-      lane_uop[lane].pc = waiting ? {head.start[VA_W-1:PAGE_OFF_W], page_off} :
+      lane_uop[lane].pc = waiting ? {head.start[VA_W-1:PAGE_OFF_W], page_off_q[lane]} :
           {load_start_i[VA_W-1:PAGE_OFF_W], load_page_off_i[lane]};
       lane_uop[lane].instr = stored.instr;
       lane_uop[lane].einstr = stored.einstr;
@@ -211,7 +206,7 @@ module nfe_uoc_stream
       lane_uop[lane].imm = stored.imm;
       parity_unused[lane] = stored.parity;
       lane_uop[lane].ftq_idx = cur.idx;
-      lane_uop[lane].offset = waiting ? offset : load_offset_i[lane];
+      lane_uop[lane].offset = waiting ? offset_q[lane] : load_offset_i[lane];
       lane_uop[lane].last = waiting ? head_last : load_last;
       lane_uop[lane].pred_taken = waiting ? (head_last && head.taken) : (load_last && load_taken_i);
       lane_uop[lane].pred_target = waiting ? (head_last ? head.target : '0) :
@@ -312,14 +307,14 @@ module nfe_uoc_stream
   // selects of the head of the next cycle, which is the new hit when it is written to an empty
   // queue
   uoc_pick_t [BLOCK_UOPS-1:0] head_pick_next;
-  logic head_bank_next;
+  logic [PAGE_OFF_W-1:0] head_start_next;
 
   always_comb begin
-    head_pick_next = hit_q[rd_next].pick;
-    head_bank_next = hit_q[rd_next].start[5];
+    head_pick_next  = hit_q[rd_next].pick;
+    head_start_next = hit_q[rd_next].start[PAGE_OFF_W-1:0];
     if (enqueue && (wr_q == rd_next)) begin
-      head_pick_next = load.pick;
-      head_bank_next = load.start[5];
+      head_pick_next  = load.pick;
+      head_start_next = load.start[PAGE_OFF_W-1:0];
     end
   end
 
@@ -327,9 +322,18 @@ module nfe_uoc_stream
     for (int lane = 0; lane < STREAM_W; lane++) begin
       uoc_pick_t pick;
       logic bank;
+      logic borrow;
+      logic [PAGE_OFF_W-1:OFF_W+1] upper;
 
       pick = head_pick_next[{group_next, 3'(lane)}];
-      bank = head_bank_next ^ pick.parcel[4];
+      bank = head_start_next[5] ^ pick.parcel[4];
+
+      // a parcel below the start parcel lies in the next 32 bytes
+      {borrow, offset_next[lane]} = {1'b0, pick.parcel[OFF_W-1:0]} -
+          {1'b0, head_start_next[OFF_W:1]};
+      upper = head_start_next[PAGE_OFF_W-1:OFF_W+1] + (PAGE_OFF_W - OFF_W - 1)'(borrow);
+      page_off_next[lane] = {upper, pick.parcel[OFF_W-1:0], head_start_next[0]};
+
       for (int b = 0; b < 2; b++) begin
         for (int way = 0; way < WAYS; way++) begin
           for (int s = 0; s < LINE_UOPS; s++) begin
