@@ -186,8 +186,8 @@ exception port as well.
 | unit | cells in the whole design, before / after | flop bits, before / after | alone, worst slack before / after (ps) | alone, cells after | worst path alone after |
 | --- | --- | --- | --- | --- | --- |
 | `nfe_uoc` (decision, stream, build, tags) | 1,025,848 / 691,115 | 47,413 / 61,670 | not run / -4,037.1 | 690,866 | build register `part_q` through the write phase to the write data of the metadata register files (register to register) |
-| `nfe_uoc_decide` | | | -4,005.4 / -1,213.3 | 69,865 | the launch `lookup_read_i` to the data macro read enables `rd_en_o` (input to output) |
-| `nfe_uoc_stream` | | | -768.8 / -461.7 | 134,770 | the picks `load_pick_i` of the registered hit through the capture-register select to the queue write `stream_uop_o` (input to output) |
+| `nfe_uoc_decide` | | | -4,005.4 / -1,212.3 | 71,673 | the launch `lookup_read_i` to the data macro read enables `rd_en_o` (input to output) |
+| `nfe_uoc_stream` | | | -768.8 / -407.8 | 134,370 | the one-hot selects `load_take_i` of the registered hit through the capture-register select to the queue write `stream_uop_o` (input to output) |
 | `nfe_uoc_build` | | | -4,223.9 / -4,273.2 | 145,979 | tags of the target set through the write phase to the metadata write (input to output); -1,916.5 register to register |
 | `nfe_uoc_tags` | | | -559.4 / -1,509.4 | 338,183 | I-cache report `inval_way_i` to the launch-cycle kill `lk_kill_o` (input to output) |
 | `nfe_icache` | 318,848 / 258,082 | 31,048 / 31,069 | -924.6 / -18.7 | 262,812 | final end (`ftq_rd_pred_i`) through the line-crossing compare to `uoc_lookup_line_way_o` (input to output) |
@@ -329,7 +329,7 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | `nfe_decode` alone misses 400 MHz at the slow corner by 466.7 ps (`make synth UNIT=nfe_decode`, worst path from the lane register to `uop_uop_o`) | the second stage (fusion, packing and the merge with the carry register) reaches `uop` about 470 ps after its 1,000 ps |
 | `nfe_uopq` alone misses 400 MHz at the slow corner by 532.4 ps (`make synth UNIT=nfe_uopq`, worst path from `dec_uop_v_i` to `ev_full_o`) | the full event and the delivered valids are computed from the writes and the redirect of the same cycle (`uop_valid_o` from `redirect_valid_i`, -147.8 ps), both input to output. The credit outputs and the producers' valids pass (+90.2 and +327.3 ps) |
 | `nfe_uoc_decide` alone misses 400 MHz at the slow corner by 1,213.3 ps (`make synth UNIT=nfe_uoc_decide`, worst path from `lookup_read_i` to `rd_en_o`) | the launch (`lookup_read_i`, at 1,950 ps) and the tag match of the launch cycle (`lookup_asid_i`, at 1,350 ps) drive the data macro read enables `rd_en_o` and `data_busy_o` in the same cycle, an input-to-output path (-1,213.3, -1,179.6 and, from `lookup_asid_i`, -1,142.1 ps). The tag-stage prediction `lookup_pred_i` reaches the decision registers 394.9 ps late, the worst register-to-register path runs from the coverage register `t2_match_q` to `hit_seq_q` (-103.3 ps), and `rd_row_o` leaves the pending count 39.6 ps late |
-| `nfe_uoc_stream` alone misses 400 MHz at the slow corner by 461.7 ps (`make synth UNIT=nfe_uoc_stream`, worst path from `load_pick_i` to `stream_uop_o`) | a hit decided in the cycle before is selected from the capture registers into the queue write in the cycle it arrives when no hit waits, an input-to-output path. From the registers, `stream_uop_o` passes by 210.3 ps and `stream_valid_o` by 108.6 ps |
+| `nfe_uoc_stream` alone misses 400 MHz at the slow corner by 407.8 ps (`make synth UNIT=nfe_uoc_stream`, worst path from `load_take_i` to `stream_uop_o`) | a hit decided in the cycle before is selected from the capture registers into the queue write in the cycle it arrives when no hit waits. The registered decision of `nfe_uoc_decide` therefore reaches the queue through the stream stage within one cycle, and under the default budgets every such path is an input-to-output path with no time at all. The decision now registers the one-hot select, page offset and block offset of each lane of the first group, and what is left on the way is the 72-way OR of the capture registers with its fanout (-407.8 ps), the count compares for the lane valids, `last` and the predicted target (-297.8 ps), the FTQ index (-133.3 ps), the predicted taken bit (-108.2 ps) and `held` (-78.1 ps from the redirect). The picks cannot be handed over before the decision's register, because the coverage stage has them only 1,680 ps after the clock. The path needs a boundary exception across `nfe_uoc_decide`, `nfe_uoc_stream` and `nfe_uopq`, which has not been set. From the registers, `stream_uop_o` passes by 119.9 ps and `stream_valid_o` by 953.3 ps, and `stream_valid_o` passes by 172.6 ps from the decision inputs |
 | `nfe_uoc_tags` alone misses 400 MHz at the slow corner by 1,509.4 ps (`make synth UNIT=nfe_uoc_tags`, worst path from `inval_way_i` to `lk_kill_o`) | the I-cache report of the tag stage (1,950 ps) reaches the kill bits of the launch-cycle lookup in the same cycle, an input-to-output path. `lk_set_i` to `lk_kill_o` and `lk_tag_o` (-488.7 ps) and `clr_valid_i` to `lk_kill_o` (-502.9 ps) are input to output under the default budgets between the parts of `nfe_uoc`. `lk_read_i` passes at its 1,950 ps (+500.0 ps) |
 | `nfe_align` alone misses 400 MHz at the slow corner by 2,080.6 ps (`make synth UNIT=nfe_align`, worst path from `blk_start_i` to `uoc_dec_pop_o`) | the block and decision inputs reach the pop, the ready (`blk_ready_o`, -2,053.6 ps) and the straddle report in the same cycle, and `lookup_ftq_idx_i` is passed on to `ftq_rd_idx_o` (-21.4 ps), all input to output. `lookup_valid_i` passes at its 1,950 ps (+261.0 ps), and so do `blk_next_valid_i` and `blk_next_parcel_i` from the I-cache tag stage (+303.2 and +464.3 ps) |
 | `nfe_uoc` as a whole alone misses 400 MHz at the slow corner by 4,037.1 ps (`make synth UNIT=nfe_uoc`, 690,866 cells, worst path from `u_build.part_q` to the write data of a metadata register file in `u_tags`) | the write phase of the build (see the next line) is the worst path, and the same path gives -3,869.0 ps in `make synth`. The inputs reach the same register files through the decision stage and the build (`lookup_read_i` -2,655.3 ps, `inval_set_i` -2,561.5 ps, `lookup_asid_i` -2,494.7 ps, `lookup_read_start_i` -2,414.5 ps) and the credit input through the stream stage, the decision stage and the build (`stream_free_i` -1,632.8 ps). `stream_valid_o` passes (+195.4 ps) |
