@@ -25,7 +25,7 @@ SW_CFLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -nostdlib -nostartfiles -
 SW_ELFS := sw/calltree.elf sw/smc.elf sw/bb8.elf sw/bb4.elf sw/uoc_half.elf sw/indirect.elf sw/bb4_128.elf \
   sw/bb8_128.elf sw/bb4_200.elf sw/bb4_576.elf sw/bb4_128_mispredict.elf
 
-.PHONY: all sw lint test soak elab sweep sweep-builds builds model spike clean synth pnr formal mutants coverage
+.PHONY: all sw lint test soak elab sweep sweep-builds builds model spike clean synth pnr formal mutants coverage gates
 
 all: $(OBJ)/nfe_harness sw
 
@@ -35,6 +35,7 @@ include dv/tb/prim/prim.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
+include dv/gates/gates.mk
 
 sw: $(SW_ELFS)
 

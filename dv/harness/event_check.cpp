@@ -980,6 +980,11 @@ std::vector<Window> install_waits() {
 }
 
 bool events_final(std::string &err) {
+#ifdef NFE_PORTS_ONLY
+  // every check below reads the observation points, which a ports-only build does not have
+  (void)err;
+  return true;
+#else
   for (const DecodedRedirect &open : state.decoded_open) judge_decoded(open);
   state.decoded_open.clear();
 
@@ -1037,9 +1042,14 @@ bool events_final(std::string &err) {
   if (state.error.empty()) return true;
   err = "stall events: " + state.error;
   return false;
+#endif
 }
 
 void events_report(FILE *out) {
+#ifdef NFE_PORTS_ONLY
+  std::fprintf(out, "stall events             not checked: no observation points in a ports-only build\n");
+  return;
+#endif
   std::fprintf(out, "stall events             event_o total, harness count, mismatches, tolerated, check\n");
   const char *const checks[kEvents] = {
       "bit-exact",

@@ -48,6 +48,7 @@ struct State {
   uint64_t checked = 0, either = 0;
   uint64_t last_beat[kBuffers] = {};
   Allocation allocation[kBuffers];
+  unsigned privileges_since_reset = 0;
 } state;
 
 void add_line(Block &block, uint64_t pa) {
@@ -96,6 +97,7 @@ const Block *block_at(unsigned ftq_idx, uint64_t cycle) {
 }  // namespace
 
 void fill_watch_reset(uint64_t cycle) {
+  state.privileges_since_reset = 0;
   state.blocks.clear();
   state.walks.clear();
   for (unsigned i = 0; i < kBuffers; i++) {
@@ -108,6 +110,7 @@ void fill_watch_reset(uint64_t cycle) {
 void fill_watch_context(uint64_t cycle, unsigned priv, uint64_t satp, const Memory &memory) {
   state.memory = &memory;
   state.now = cycle;
+  state.privileges_since_reset |= 1u << priv;
   if (priv == state.priv && satp == state.satp) return;
   state.priv = priv;
   state.satp = satp;
@@ -176,6 +179,18 @@ unsigned fill_watch_privileges(unsigned id, uint64_t line, uint64_t cycle, std::
   char text[200];
   unsigned privileges = 0;
   if (id >= kBuffers) return 0;
+
+#ifdef NFE_PORTS_ONLY
+  // without the blocks from the observation points, any privilege shown since reset is allowed
+  (void)line;
+  (void)cycle;
+  std::snprintf(text, sizeof text, "ports-only build, privileges 0x%x shown by priv_i since reset",
+                state.privileges_since_reset);
+  why = text;
+  state.checked++;
+  if ((state.privileges_since_reset & 1u) && (state.privileges_since_reset & ~1u)) state.either++;
+  return state.privileges_since_reset;
+#endif
 
   if (state.observed) {
     const Allocation &allocation = state.allocation[id];

@@ -592,11 +592,16 @@ int main(int argc, char **argv) {
               std::to_string(options.expect_stale_walks);
   uint64_t privilege_checks = 0, either_privilege = 0;
   fill_watch_counts(privilege_checks, either_privilege);
+#ifdef NFE_PORTS_ONLY
+  const char *allocation_source = "bounded by the privileges priv_i showed since reset in a ports-only build";
+#else
+  const char *allocation_source = fill_watch_observed()
+                                      ? "observed at u_icache_fill_if"
+                                      : "bounded by the blocks of the line fetched since the buffer's last beat";
+#endif
   std::printf("  arprot bit 0 checked on %llu reads against the lookup that allocated the buffer, %s, either "
               "privilege allowed on %llu; %llu reads presented before a change of priv_i and accepted after it\n",
-              (unsigned long long)privilege_checks,
-              fill_watch_observed() ? "observed at u_icache_fill_if"
-                                    : "bounded by the blocks of the line fetched since the buffer's last beat",
+              (unsigned long long)privilege_checks, allocation_source,
               (unsigned long long)either_privilege, (unsigned long long)axi.reads_across_change());
   if (options.expect_reads_across_change && failure.empty() &&
       axi.reads_across_change() < options.expect_reads_across_change)

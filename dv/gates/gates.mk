@@ -1,0 +1,75 @@
+# gate-level checks of the synthesized netlist, outside CI: reset from X in Icarus, and one
+# top-level run of the harness built from the netlist in a ports-only mode
+GATES_NETLIST ?= $(BUILD)/orfs/results/asap7/natchez_fe/base/1_2_yosys.v
+GATES_OBJ ?= obj_gates
+GATES_BUILD ?= build_gates
+GATES_CELLS ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATES_MODELS := $(wildcard syn/models/*.sv)
+GATES_RESET_CYCLES ?= 1
+GATES_RESET_RUN ?= 200
+GATES_PROGRAM ?= uoc_fit_b8_stride64_n8
+GATES_RUN ?= --elf $(GATES_OBJ)/cases/$(GATES_PROGRAM).elf --seed 1 --ready 100
+GATES_JOBS ?= 2
+# modules of at least this many statements are verilated on their own, which keeps the peak
+# memory of Verilator to that of the largest module instead of the whole netlist
+GATES_HIER_MIN ?= 20000
+
+GATES_NETLIST_DIR := $(GATES_BUILD)/netlist
+GATES_VFLAGS = --cc --exe --build --hierarchical $(call verilator_jobs,$(GATES_JOBS)) \
+  --x-assign unique --x-initial unique --top-module nfe_top -Wno-fatal -Wno-lint -Wno-style \
+  -CFLAGS "-std=c++17 -DNFE_PORTS_ONLY -I$(abspath $(HARNESS_DIR))" -MAKEFLAGS "$(HARNESS_OPT)"
+
+.PHONY: gates gates-reset gates-top gates-harness
+
+# both parts run whatever the first gives, and each ends with a PASS or FAIL line
+gates:
+	@rm -f $(GATES_BUILD)/reset.result $(GATES_BUILD)/top.result
+	@$(MAKE) --no-print-directory gates-reset; $(MAKE) --no-print-directory gates-top; \
+	echo "gate-level check of $(GATES_NETLIST)"; \
+	status=0; \
+	for part in reset top; do \
+	  if [ -s $(GATES_BUILD)/$$part.result ]; then cat $(GATES_BUILD)/$$part.result; \
+	  else echo "gates $$part: FAIL, no result"; fi; \
+	  grep -q ': PASS' $(GATES_BUILD)/$$part.result 2>/dev/null || status=1; \
+	done; \
+	exit $$status
+
+gates-reset:
+	@mkdir -p $(GATES_BUILD)
+	@GATES_NETLIST=$(GATES_NETLIST) GATES_CELLS=$(GATES_CELLS) GATES_MODELS="$(GATES_MODELS)" \
+	  GATES_DIR=$(GATES_BUILD)/reset GATES_RESULT=$(GATES_BUILD)/reset.result \
+	  GATES_ARGS="+reset_cycles=$(GATES_RESET_CYCLES) +cycles=$(GATES_RESET_RUN)" dv/gates/reset.sh
+
+# the harness build is a make of its own, so that a build failure still gives a FAIL line
+gates-top:
+	@mkdir -p $(GATES_BUILD)
+	@echo "gates top: FAIL, the harness or the program was not built (see $(GATES_BUILD)/top_build.log)" \
+	  > $(GATES_BUILD)/top.result
+	@if [ ! -f $(GATES_NETLIST) ]; then \
+	  echo "gates top: FAIL, no netlist at $(GATES_NETLIST)" | tee $(GATES_BUILD)/top.result; exit 1; fi
+	@$(MAKE) --no-print-directory gates-harness $(GATES_OBJ)/cases/$(GATES_PROGRAM).elf $(SPIKE) \
+	  > $(GATES_BUILD)/top_build.log 2>&1 || { cat $(GATES_BUILD)/top.result; exit 1; }
+	@GATES_HARNESS=$(GATES_OBJ)/nfe_harness GATES_RESULT=$(GATES_BUILD)/top.result \
+	  GATES_LOG=$(GATES_BUILD)/top_run.log dv/gates/top.sh $(GATES_RUN)
+
+gates-harness: $(GATES_OBJ)/nfe_harness
+
+# standard cells as their Liberty functions, library files as the synth target finds them
+$(GATES_NETLIST_DIR)/cells.v: $(GATES_NETLIST) dv/gates/cells.tcl $(GATES_MODELS)
+	@mkdir -p $(@D)
+	NFE_LIBS="$$($(ORFS_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' | tr ' ' '\n' | grep -v '/fake')" \
+	  NFE_MODELS="$(GATES_MODELS)" NFE_NETLIST=$(GATES_NETLIST) NFE_TOP=nfe_top NFE_OUT=$@ \
+	  TMPDIR=/tmp /usr/bin/time -v -o $(@D)/cells.time yosys -q -l $(@D)/cells.log -c dv/gates/cells.tcl
+
+$(GATES_NETLIST_DIR)/plain.v: $(GATES_NETLIST_DIR)/cells.v dv/gates/plain_names.py
+	dv/gates/plain_names.py $< $@ $(GATES_NETLIST_DIR)/blocks.vlt $(GATES_HIER_MIN) > $(GATES_NETLIST_DIR)/modules.txt
+
+$(GATES_OBJ)/nfe_harness: $(GATES_NETLIST_DIR)/plain.v $(GATES_MODELS) $(HARNESS_CPP) $(HARNESS_HDR) dv/gates/gates.mk
+	@mkdir -p $(GATES_OBJ)/harness_build
+	/usr/bin/time -v -o $(GATES_OBJ)/harness_build.time nice $(VERILATOR) $(GATES_VFLAGS) \
+	  -Mdir $(GATES_OBJ)/harness_build -o $(abspath $@) $(GATES_NETLIST_DIR)/blocks.vlt $< $(GATES_MODELS) \
+	  $(abspath $(HARNESS_CPP))
+
+$(GATES_OBJ)/cases/%.elf: dv/tests/cases/%.S dv/tests/cases/link.ld dv/tests/cases/case.inc $(wildcard dv/tests/cases/*.inc)
+	@mkdir -p $(@D)
+	$(RISCV_GCC) $(CASE_CFLAGS) $< -o $@
