@@ -10,13 +10,21 @@ GATES_RESET_RUN ?= 200
 GATES_PROGRAM ?= uoc_fit_b8_stride64_n8
 GATES_RUN ?= --elf $(GATES_OBJ)/cases/$(GATES_PROGRAM).elf --seed 1 --ready 100
 GATES_JOBS ?= 2
+# address space of each compiler process, in GB, so that a netlist too large for the machine
+# stops its build instead of the machine
+GATES_MEM_GB ?= 10
 # modules of at least this many statements are verilated on their own, which keeps the peak
 # memory of Verilator to that of the largest module instead of the whole netlist
 GATES_HIER_MIN ?= 20000
 
 GATES_NETLIST_DIR := $(GATES_BUILD)/netlist
+# the platform's flop models are UDP tables, which Verilator does not take, so dv/gates has
+# stand-ins for the flops and the unused UDPs of the other files are skipped by their guards
+GATES_COMB_CELLS = $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(GATES_CELLS)/*RVT*.v))
+GATES_UDP_GUARDS = $(addprefix +define+,$(sort $(shell grep -ho '_udp_def_[a-z0-9_]*' $(GATES_COMB_CELLS) 2>/dev/null)))
 GATES_VFLAGS = --cc --exe --build --hierarchical $(call verilator_jobs,$(GATES_JOBS)) \
   --x-assign unique --x-initial unique --top-module nfe_top -Wno-fatal -Wno-lint -Wno-style \
+  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD $(GATES_UDP_GUARDS) \
   -CFLAGS "-std=c++17 -DNFE_PORTS_ONLY -I$(abspath $(HARNESS_DIR))" -MAKEFLAGS "$(HARNESS_OPT)"
 
 .PHONY: gates gates-reset gates-top gates-harness
@@ -36,7 +44,7 @@ gates:
 
 gates-reset:
 	@mkdir -p $(GATES_BUILD)
-	@GATES_NETLIST=$(GATES_NETLIST) GATES_CELLS=$(GATES_CELLS) GATES_MODELS="$(GATES_MODELS)" \
+	@GATES_NETLIST=$(GATES_NETLIST) GATES_CELLS=$(GATES_CELLS) GATES_MODELS="$(GATES_MODELS)" GATES_MEM_GB=$(GATES_MEM_GB) \
 	  GATES_DIR=$(GATES_BUILD)/reset GATES_RESULT=$(GATES_BUILD)/reset.result \
 	  GATES_ARGS="+reset_cycles=$(GATES_RESET_CYCLES) +cycles=$(GATES_RESET_RUN)" dv/gates/reset.sh
 
@@ -54,21 +62,18 @@ gates-top:
 
 gates-harness: $(GATES_OBJ)/nfe_harness
 
-# standard cells as their Liberty functions, library files as the synth target finds them
-$(GATES_NETLIST_DIR)/cells.v: $(GATES_NETLIST) dv/gates/cells.tcl $(GATES_MODELS)
-	@mkdir -p $(@D)
-	NFE_LIBS="$$($(ORFS_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' | tr ' ' '\n' | grep -v '/fake')" \
-	  NFE_MODELS="$(GATES_MODELS)" NFE_NETLIST=$(GATES_NETLIST) NFE_TOP=nfe_top NFE_OUT=$@ \
-	  TMPDIR=/tmp /usr/bin/time -v -o $(@D)/cells.time yosys -q -l $(@D)/cells.log -c dv/gates/cells.tcl
+# one file per module, so that each hierarchy block reads only the modules below it
+$(GATES_NETLIST_DIR)/modules.txt: $(GATES_NETLIST) dv/gates/split_netlist.py
+	rm -rf $(GATES_NETLIST_DIR)
+	/usr/bin/time -v -o $(GATES_BUILD)/split.time dv/gates/split_netlist.py $< $(GATES_NETLIST_DIR) $(GATES_HIER_MIN)
 
-$(GATES_NETLIST_DIR)/plain.v: $(GATES_NETLIST_DIR)/cells.v dv/gates/plain_names.py
-	dv/gates/plain_names.py $< $@ $(GATES_NETLIST_DIR)/blocks.vlt $(GATES_HIER_MIN) > $(GATES_NETLIST_DIR)/modules.txt
-
-$(GATES_OBJ)/nfe_harness: $(GATES_NETLIST_DIR)/plain.v $(GATES_MODELS) $(HARNESS_CPP) $(HARNESS_HDR) dv/gates/gates.mk
+$(GATES_OBJ)/nfe_harness: $(GATES_NETLIST_DIR)/modules.txt $(GATES_MODELS) dv/gates/asap7_seq.sv $(HARNESS_CPP) \
+  $(HARNESS_HDR) dv/gates/gates.mk
 	@mkdir -p $(GATES_OBJ)/harness_build
+	ulimit -v $$(($(GATES_MEM_GB) * 1048576)) && \
 	/usr/bin/time -v -o $(GATES_OBJ)/harness_build.time nice $(VERILATOR) $(GATES_VFLAGS) \
-	  -Mdir $(GATES_OBJ)/harness_build -o $(abspath $@) $(GATES_NETLIST_DIR)/blocks.vlt $< $(GATES_MODELS) \
-	  $(abspath $(HARNESS_CPP))
+	  -Mdir $(GATES_OBJ)/harness_build -o $(abspath $@) -y $(GATES_NETLIST_DIR) $(GATES_NETLIST_DIR)/blocks.vlt \
+	  $(GATES_NETLIST_DIR)/nfe_top.v $(GATES_COMB_CELLS) dv/gates/asap7_seq.sv $(GATES_MODELS) $(abspath $(HARNESS_CPP))
 
 $(GATES_OBJ)/cases/%.elf: dv/tests/cases/%.S dv/tests/cases/link.ld dv/tests/cases/case.inc $(wildcard dv/tests/cases/*.inc)
 	@mkdir -p $(@D)

@@ -34,6 +34,7 @@ module tb_gates_reset;
   int unsigned walks;
   int unsigned errors;
   string first_error;
+  string unknown_names[$];
 
   logic clk;
   logic rst;
@@ -175,49 +176,72 @@ module tb_gates_reset;
     if (errors <= 20) $display("cycle %0d: %s", cycle, text);
   endtask
 
-  task automatic expect_known(input string name, input logic [SLOTS*PC_W-1:0] value);
-    if (unknown(value)) fail($sformatf("%s is %b", name, value));
+  function automatic string bits(input logic [SLOTS*PC_W-1:0] value, input int unsigned width);
+    string text;
+    text = "";
+    for (int index = int'(width) - 1; index >= 0; index--) begin
+      text = {text, $sformatf("%b", value[index])};
+    end
+    return text;
+  endfunction
+
+  // each output is reported in the first cycle it is unknown, and counted in every cycle
+  task automatic expect_known(input string name, input logic [SLOTS*PC_W-1:0] value,
+                              input int unsigned width);
+    bit seen;
+    if (!unknown(value)) return;
+    seen = 1'b0;
+    foreach (unknown_names[index]) begin
+      if (unknown_names[index] == name) seen = 1'b1;
+    end
+    if (seen) begin
+      errors++;
+      return;
+    end
+    unknown_names.push_back(name);
+    fail($sformatf("%s is %s", name, bits(value, width)));
   endtask
 
   task automatic expect_low(input string name, input logic [SLOTS*PC_W-1:0] value);
-    if (value !== '0) fail($sformatf("%s is %b, must be low", name, value));
+    if (value !== '0) fail($sformatf("%s is not low", name));
   endtask
 
   // control outputs
   task automatic check_control();
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      expect_known($sformatf("uop_valid_o[%0d]", slot), uop_valid[slot]);
+      expect_known($sformatf("uop_valid_o[%0d]", slot), uop_valid[slot], 1);
     end
-    expect_known("m_axi_arvalid_o", arvalid);
-    expect_known("m_axi_rready_o", rready);
-    expect_known("tlb_req_valid_o", tlb_req_valid);
+    expect_known("m_axi_arvalid_o", arvalid, 1);
+    expect_known("m_axi_rready_o", rready, 1);
+    expect_known("tlb_req_valid_o", tlb_req_valid, 1);
     for (int unsigned bit_index = 0; bit_index < EVENTS; bit_index++) begin
-      expect_known($sformatf("event_o[%0d]", bit_index), events[bit_index]);
+      expect_known($sformatf("event_o[%0d]", bit_index), events[bit_index], 1);
     end
   endtask
 
   // fields qualified by a valid that is high
   task automatic check_payload();
     if (arvalid === 1'b1) begin
-      expect_known("m_axi_araddr_o", araddr);
-      expect_known("m_axi_arid_o", arid);
-      expect_known("m_axi_arlen_o", arlen);
-      expect_known("m_axi_arsize_o", arsize);
-      expect_known("m_axi_arburst_o", arburst);
-      expect_known("m_axi_arprot_o", arprot);
-      expect_known("m_axi_arcache_o", arcache);
+      expect_known("m_axi_araddr_o", araddr, PA_W);
+      expect_known("m_axi_arid_o", arid, AXI_ID_W);
+      expect_known("m_axi_arlen_o", arlen, 8);
+      expect_known("m_axi_arsize_o", arsize, 3);
+      expect_known("m_axi_arburst_o", arburst, 2);
+      expect_known("m_axi_arprot_o", arprot, 3);
+      expect_known("m_axi_arcache_o", arcache, 4);
     end
     if (tlb_req_valid === 1'b1) begin
-      expect_known("tlb_req_vpn_o", tlb_req_vpn);
-      expect_known("tlb_req_asid_o", tlb_req_asid);
+      expect_known("tlb_req_vpn_o", tlb_req_vpn, VPN_W);
+      expect_known("tlb_req_asid_o", tlb_req_asid, ASID_W);
     end
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       if (uop_valid[slot] === 1'b1) begin
-        expect_known($sformatf("uop_pc_o[%0d]", slot), uop_pc[slot*PC_W+:PC_W]);
-        expect_known($sformatf("uop_fault_o[%0d]", slot), uop_fault[slot]);
-        expect_known($sformatf("uop_last_o[%0d]", slot), uop_last[slot]);
-        expect_known($sformatf("uop_ftq_idx_o[%0d]", slot), uop_ftq_idx[slot*FTQ_IDX_W+:FTQ_IDX_W]);
-        expect_known($sformatf("uop_offset_o[%0d]", slot), uop_offset[slot*OFF_W+:OFF_W]);
+        expect_known($sformatf("uop_pc_o[%0d]", slot), uop_pc[slot*PC_W+:PC_W], PC_W);
+        expect_known($sformatf("uop_fault_o[%0d]", slot), uop_fault[slot], 1);
+        expect_known($sformatf("uop_last_o[%0d]", slot), uop_last[slot], 1);
+        expect_known($sformatf("uop_ftq_idx_o[%0d]", slot), uop_ftq_idx[slot*FTQ_IDX_W+:FTQ_IDX_W],
+                     FTQ_IDX_W);
+        expect_known($sformatf("uop_offset_o[%0d]", slot), uop_offset[slot*OFF_W+:OFF_W], OFF_W);
       end
     end
   endtask
@@ -284,6 +308,7 @@ module tb_gates_reset;
       $display("first AXI read in cycle %0d, %0d reads accepted, %0d walk requests", first_read,
                reads, walks);
     end else begin
+      cycle = last_cycle;
       fail("no AXI read was issued, so fetch never started");
     end
     if (errors == 0) $display("gates reset: PASS");
