@@ -40,6 +40,6 @@ grep -v 'sorry: ifnone with an edge-sensitive path' "$dir/compile.log" | grep -q
 summary="compile $(figures "$dir/compile.time"), run $(figures "$dir/run.time")"
 line=$(grep -E '^gates reset: (PASS|FAIL)' "$dir/run.log" | tail -n 1)
 [ -n "$line" ] || fail "no result line from the bench (see $dir/run.log)"
-grep -vE '^gates reset:' "$dir/run.log" | grep -E '^(reset|first|cycle) ' | head -n 25
+grep -vE '^gates reset:' "$dir/run.log" | grep -E '^(reset|first|cycle|cycles) ' | head -n 25
 echo "$line ($summary)" | tee "$result"
 case $line in *PASS*) exit 0 ;; *) exit 1 ;; esac

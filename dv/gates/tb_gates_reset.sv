@@ -33,6 +33,8 @@ module tb_gates_reset;
   int unsigned reads;
   int unsigned walks;
   int unsigned errors;
+  int unsigned event_cycles[EVENTS];
+  string event_text;
   string first_error;
   string unknown_names[$];
 
@@ -270,6 +272,7 @@ module tb_gates_reset;
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 200;
     last_cycle = reset_cycles + run_cycles - 1;
     errors = 0;
+    foreach (event_cycles[bit_index]) event_cycles[bit_index] = 0;
     reads = 0;
     walks = 0;
     first_read = 0;
@@ -295,6 +298,9 @@ module tb_gates_reset;
           if (reads == 1) first_read = cycle;
         end
         walks += tlb_req_valid === 1'b1;
+        for (int unsigned bit_index = 0; bit_index < EVENTS; bit_index++) begin
+          event_cycles[bit_index] += events[bit_index] === 1'b1;
+        end
         if (uop_valid !== '0) fail("a micro-op is presented although no line was returned");
       end
 
@@ -311,6 +317,11 @@ module tb_gates_reset;
       cycle = last_cycle;
       fail("no AXI read was issued, so fetch never started");
     end
+    event_text = "";
+    for (int unsigned bit_index = 0; bit_index < EVENTS; bit_index++) begin
+      event_text = {event_text, $sformatf(" %0d", event_cycles[bit_index])};
+    end
+    $display("cycles with each event_o bit high, bit 0 first:%s", event_text);
     if (errors == 0) $display("gates reset: PASS");
     else $display("gates reset: FAIL, %0d errors, first at %s", errors, first_error);
     $finish;
