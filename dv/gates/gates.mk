@@ -7,8 +7,8 @@ GATES_CELLS ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATES_MODELS := $(wildcard syn/models/*.sv)
 GATES_RESET_CYCLES ?= 1
 GATES_RESET_RUN ?= 200
-GATES_PROGRAM ?= uoc_fit_b8_stride64_n8
-GATES_RUN ?= --elf $(GATES_OBJ)/cases/$(GATES_PROGRAM).elf --seed 1 --ready 100
+GATES_ELF ?= $(GATES_OBJ)/gates_loop.elf
+GATES_RUN ?= --elf $(GATES_ELF) --seed 1 --ready 100
 GATES_JOBS ?= 2
 # address space of each compiler process, in GB, so that a netlist too large for the machine
 # stops its build instead of the machine
@@ -55,7 +55,7 @@ gates-top:
 	  > $(GATES_BUILD)/top.result
 	@if [ ! -f $(GATES_NETLIST) ]; then \
 	  echo "gates top: FAIL, no netlist at $(GATES_NETLIST)" | tee $(GATES_BUILD)/top.result; exit 1; fi
-	@$(MAKE) --no-print-directory gates-harness $(GATES_OBJ)/cases/$(GATES_PROGRAM).elf $(SPIKE) \
+	@$(MAKE) --no-print-directory gates-harness $(GATES_ELF) $(SPIKE) \
 	  > $(GATES_BUILD)/top_build.log 2>&1 || { cat $(GATES_BUILD)/top.result; exit 1; }
 	@GATES_HARNESS=$(GATES_OBJ)/nfe_harness GATES_RESULT=$(GATES_BUILD)/top.result \
 	  GATES_LOG=$(GATES_BUILD)/top_run.log dv/gates/top.sh $(GATES_RUN)
@@ -75,6 +75,6 @@ $(GATES_OBJ)/nfe_harness: $(GATES_NETLIST_DIR)/modules.txt $(GATES_MODELS) dv/ga
 	  -Mdir $(GATES_OBJ)/harness_build -o $(abspath $@) -y $(GATES_NETLIST_DIR) $(GATES_NETLIST_DIR)/blocks.vlt \
 	  $(GATES_NETLIST_DIR)/nfe_top.v $(GATES_COMB_CELLS) dv/gates/asap7_seq.sv $(GATES_MODELS) $(abspath $(HARNESS_CPP))
 
-$(GATES_OBJ)/cases/%.elf: dv/tests/cases/%.S dv/tests/cases/link.ld dv/tests/cases/case.inc $(wildcard dv/tests/cases/*.inc)
+$(GATES_OBJ)/gates_loop.elf: dv/gates/gates_loop.S sw/kernel.inc sw/link.ld
 	@mkdir -p $(@D)
-	$(RISCV_GCC) $(CASE_CFLAGS) $< -o $@
+	$(RISCV_GCC) $(SW_CFLAGS) -Isw $< -o $@

@@ -7,7 +7,7 @@ log=$GATES_LOG
 /usr/bin/time -v -o "$log.time" nice "$GATES_HARNESS" "$@" >"$log" 2>&1
 status=$?
 time=$(awk -F': ' '/Elapsed/ { print $2 }' "$log.time")
-grep -E '^(program|cycles|committed|micro-ops per cycle|micro-op cache|  hits|FAIL)' "$log"
+grep -E '^(program|cycles|committed|micro-ops per cycle|branch MPKI|AXI reads)' "$log"
 if [ $status -eq 0 ] && tail -n 1 "$log" | grep -qx PASS; then
   echo "gates top: PASS, $* ($time)" | tee "$result"
   exit 0
