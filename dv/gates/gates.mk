@@ -18,14 +18,16 @@ GATES_MEM_GB ?= 10
 GATES_HIER_MIN ?= 20000
 
 GATES_NETLIST_DIR := $(GATES_BUILD)/netlist
+GATES_BLOCKS := $(GATES_OBJ)/blocks
 # the platform's flop models are UDP tables, which Verilator does not take, so dv/gates has
 # stand-ins for the flops and the unused UDPs of the other files are skipped by their guards
 GATES_COMB_CELLS = $(filter-out %SEQ_RVT_TT_220101.v,$(wildcard $(GATES_CELLS)/*RVT*.v))
 GATES_UDP_GUARDS = $(addprefix +define+,$(sort $(shell grep -ho '_udp_def_[a-z0-9_]*' $(GATES_COMB_CELLS) 2>/dev/null)))
-GATES_VFLAGS = --cc --exe --build --hierarchical $(call verilator_jobs,$(GATES_JOBS)) \
-  --x-assign unique --x-initial unique --top-module nfe_top -Wno-fatal -Wno-lint -Wno-style \
-  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD $(GATES_UDP_GUARDS) \
-  -CFLAGS "-std=c++17 -DNFE_PORTS_ONLY -I$(abspath $(HARNESS_DIR))" -MAKEFLAGS "$(HARNESS_OPT)"
+GATES_SOURCES = $(GATES_COMB_CELLS) dv/gates/asap7_seq.sv $(GATES_MODELS)
+GATES_VFLAGS = --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+  -Wno-TIMESCALEMOD $(GATES_UDP_GUARDS)
+# the libraries hold nearly all of the design and compile at -O0, which takes about half the time
+GATES_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 .PHONY: gates gates-reset gates-top gates-harness
 
@@ -62,18 +64,27 @@ gates-top:
 
 gates-harness: $(GATES_OBJ)/nfe_harness
 
-# one file per module, so that each hierarchy block reads only the modules below it
+# one file per module, so that each library reads only the modules below it
 $(GATES_NETLIST_DIR)/modules.txt: $(GATES_NETLIST) dv/gates/split_netlist.py
 	rm -rf $(GATES_NETLIST_DIR)
-	/usr/bin/time -v -o $(GATES_BUILD)/split.time dv/gates/split_netlist.py $< $(GATES_NETLIST_DIR) $(GATES_HIER_MIN)
+	/usr/bin/time -v -o $(GATES_BUILD)/split.time dv/gates/split_netlist.py $< nfe_top $(GATES_NETLIST_DIR) $(GATES_HIER_MIN)
 
-$(GATES_OBJ)/nfe_harness: $(GATES_NETLIST_DIR)/modules.txt $(GATES_MODELS) dv/gates/asap7_seq.sv $(HARNESS_CPP) \
-  $(HARNESS_HDR) dv/gates/gates.mk
+# the libraries one at a time, each compiled with GATES_JOBS jobs, then the harness around the top
+$(GATES_OBJ)/nfe_harness: $(GATES_NETLIST_DIR)/modules.txt $(GATES_SOURCES) $(HARNESS_CPP) $(HARNESS_HDR) \
+  dv/gates/block.sh dv/gates/gates.mk
+	rm -rf $(GATES_BLOCKS)
+	GATES_BLOCKS=$(GATES_BLOCKS) GATES_NETLIST_DIR=$(GATES_NETLIST_DIR) GATES_MEM_GB=$(GATES_MEM_GB) \
+	  GATES_JOBS=$(GATES_JOBS) GATES_VFLAGS="$(GATES_VFLAGS)" GATES_OPT="$(GATES_OPT)" GATES_SOURCES="$(GATES_SOURCES)" \
+	  $(MAKE) --no-print-directory -j1 -f $(GATES_NETLIST_DIR)/blocks.mk GATES_BLOCKS=$(GATES_BLOCKS) \
+	  $$(sed -n 's/^GATES_BLOCK_NAMES := //p' $(GATES_NETLIST_DIR)/blocks.mk | tr ' ' '\n' | sed 's|^\(.\)|$(GATES_BLOCKS)/\1|; s|$$|/done|')
 	@mkdir -p $(GATES_OBJ)/harness_build
 	ulimit -v $$(($(GATES_MEM_GB) * 1048576)) && \
-	/usr/bin/time -v -o $(GATES_OBJ)/harness_build.time nice $(VERILATOR) $(GATES_VFLAGS) \
-	  -Mdir $(GATES_OBJ)/harness_build -o $(abspath $@) -y $(GATES_NETLIST_DIR) $(GATES_NETLIST_DIR)/blocks.vlt \
-	  $(GATES_NETLIST_DIR)/nfe_top.v $(GATES_COMB_CELLS) dv/gates/asap7_seq.sv $(GATES_MODELS) $(abspath $(HARNESS_CPP))
+	/usr/bin/time -v -o $(GATES_OBJ)/harness_build.time nice $(VERILATOR) --cc --exe --build \
+	  $(call verilator_jobs,$(GATES_JOBS)) --top-module nfe_top $(GATES_VFLAGS) \
+	  -CFLAGS "-std=c++17 -DNFE_PORTS_ONLY -I$(abspath $(HARNESS_DIR))" -MAKEFLAGS "$(HARNESS_OPT)" \
+	  -Mdir $(GATES_OBJ)/harness_build -o $(abspath $@) -y $(GATES_BLOCKS)/wrappers -y $(GATES_NETLIST_DIR) \
+	  $(GATES_NETLIST_DIR)/nfe_top.v $(GATES_SOURCES) $(abspath $(HARNESS_CPP)) \
+	  $$(ls $(abspath $(GATES_BLOCKS))/*/lib*.a)
 
 $(GATES_OBJ)/gates_loop.elf: dv/gates/gates_loop.S sw/kernel.inc sw/link.ld
 	@mkdir -p $(@D)
