@@ -28,6 +28,9 @@ GATES_VFLAGS = --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-st
   -Wno-TIMESCALEMOD $(GATES_UDP_GUARDS)
 # the libraries hold nearly all of the design and compile at -O0, which takes about half the time
 GATES_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# C++ files per library, compiled GATES_JOBS at a time; with one group per job the largest
+# library gave two translation units of 285 MB
+GATES_GROUPS ?= 16
 
 .PHONY: gates gates-reset gates-top gates-harness
 
@@ -74,7 +77,8 @@ $(GATES_OBJ)/nfe_harness: $(GATES_NETLIST_DIR)/modules.txt $(GATES_SOURCES) $(HA
   dv/gates/block.sh dv/gates/gates.mk
 	rm -rf $(GATES_BLOCKS)
 	GATES_BLOCKS=$(GATES_BLOCKS) GATES_NETLIST_DIR=$(GATES_NETLIST_DIR) GATES_MEM_GB=$(GATES_MEM_GB) \
-	  GATES_JOBS=$(GATES_JOBS) GATES_VFLAGS="$(GATES_VFLAGS)" GATES_OPT="$(GATES_OPT)" GATES_SOURCES="$(GATES_SOURCES)" \
+	  GATES_JOBS=$(GATES_JOBS) GATES_GROUPS=$(GATES_GROUPS) GATES_VFLAGS="$(GATES_VFLAGS)" GATES_OPT="$(GATES_OPT)" \
+	  GATES_SOURCES="$(GATES_SOURCES)" \
 	  $(MAKE) --no-print-directory -j1 -f $(GATES_NETLIST_DIR)/blocks.mk GATES_BLOCKS=$(GATES_BLOCKS) \
 	  $$(sed -n 's/^GATES_BLOCK_NAMES := //p' $(GATES_NETLIST_DIR)/blocks.mk | tr ' ' '\n' | sed 's|^\(.\)|$(GATES_BLOCKS)/\1|; s|$$|/done|')
 	@mkdir -p $(GATES_OBJ)/harness_build
