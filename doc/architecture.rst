@@ -965,7 +965,7 @@ bank of a read registered beside its data. The width is tiled over as many
 macros as it needs, and the padding columns are never written. Any other depth
 stops elaboration with an error. Built from flops, the wrapper behaves exactly
 the same. The gate-level check of a synthesized netlist takes behavioral models
-of the three macros from ``syn/models``.
+of the fakeregfile and fakeram macros from ``syn/models``.
 
 =================== ====================== ==========================
 array               split                  macro

@@ -112,6 +112,7 @@ waived rows and the listed rows 143, 145 and 150), 0 not run.
 | `make synth` | OpenROAD-flow-scripts synthesis on ASAP7 with `syn/config.mk`, then OpenSTA at the slow corner, and a report of the totals, the worst path and each unit (outside CI, about an hour) |
 | `make synth UNIT=<module>` | the same for one unit alone, from its partition top in `syn/units`, with the boundary budgets of `syn/unit.sdc` and the exception arrival times of `syn/units/boundary.sdc`, and a table of its submodules instead of the units |
 | `make pnr` | the whole flow (outside CI, not completed, see the known issues) |
+| `make gates` | the gate-level check of the synthesized netlist, reset from X in Icarus and one harness run (outside CI, see below) |
 
 `obj/nfe_harness --elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70`
 runs a program through the front end after running it in Spike.
@@ -122,6 +123,64 @@ every other address outside DRAM still reads with DECERR.
 Spike is not packaged by Debian. The PyPI package `spike`, which ships the
 Spike binary, is the nearest served package and is installed into a virtual
 environment by `make spike`.
+
+## Gate-level check
+
+`make gates` checks the netlist that `make synth` writes
+(`build/orfs/results/asap7/natchez_fe/base/1_2_yosys.v`, or `GATES_NETLIST`)
+in two parts and ends with a PASS or FAIL line for each. A part that cannot
+run, for a missing tool, netlist or model or a result line it cannot read,
+fails. Both parts take the macros from the models in `syn/models`, which read
+the old row in a write cycle and hold their output while not enabled. The
+Liberty views do not state either behavior.
+
+The reset part compiles the netlist with the platform's RVT cell models in
+Icarus, where every flop and macro word starts at X, and runs
+`dv/gates/tb_gates_reset.sv`. Reset is held for one cycle, since the
+specification sets no minimum, `enable_i` rises two cycles after it, every
+read address and walk request is accepted and nothing is returned. For 200
+cycles from the first cycle after reset, every `uop_valid_o` bit,
+`m_axi_arvalid_o`, `m_axi_rready_o`, `tlb_req_valid_o` and every `event_o`
+bit must be 0 or 1, the fields of a valid read or walk request must be known,
+and the ports must be quiet in reset and in the cycle after it. The bench
+passes on the RTL in Verilator, from random start values, where the first read
+is presented in cycle 8 and the FTQ is full from about cycle 53, so the window
+covers both. Icarus and Verilator run under an address-space limit
+of `GATES_MEM_GB` (10 GB) per process.
+
+The top part runs `dv/gates/gates_loop.S` through the harness built from the
+netlist with `NFE_PORTS_ONLY`. That build leaves out the bound monitors,
+checkers and flip modules, so the stall-event checks and the prediction model
+see nothing, and `arprot` bit 0 is bounded by the privileges that `priv_i`
+showed since reset. The back-end model still checks every correct-path
+micro-op against Spike's commit log. Verilator takes the combinational cell
+models as they are and the flop stand-ins of `dv/gates/asap7_seq.sv`, because
+it does not take the UDP tables of the platform's flop models. Each module of
+20,000 statements or more is built as a library of its own with
+`--lib-create`, bottom up, so that no Verilator process holds the whole
+design. The loop runs 9,995 instructions in 5,376 cycles on the RTL, and the
+monitored RTL harness streams 1,197 of its 1,204 blocks from the micro-op
+cache.
+
+On the netlist of this release (1,655,865 cells, 169,714 flops and 174
+macros) neither part has passed. Icarus stopped at an 8 GB limit after 56 seconds. On unit netlists it took
+about 10 KB per cell (118 MB for `nfe_ctrl` at 9,686 cells, 335 MB for
+`nfe_itlb` at 29,990 and 1.33 GB for `nfe_bpu` at 129,153), which gives about
+17 GB for the whole netlist, so the reset part needs the machine to itself
+and `GATES_MEM_GB=20`. The split of the netlist took 28 seconds and 1.6 GB.
+Nineteen of the twenty libraries were built in 68 minutes of build time, the
+largest at 6.5 GB (`nfe_uoc_stream`, 13.9 minutes) and `nfe_ftq` in 17.2
+minutes. The micro-op cache tag array (641,817 statements) took 34 minutes and
+6.3 GB to verilate, and its compile had not finished after 16 more minutes
+when it was ended, so the harness was not linked and the program was not run
+on the netlist. Verilator's own `--hierarchical` mode elaborates the whole
+design first and stopped at the 10 GB limit after 1 minute 50, which is why
+the libraries are built one by one. The library flow was run end to end on the
+`nfe_itlb` unit netlist only.
+
+Neither part checks timing (no SDF is read), and the harness run in Verilator
+has no X. The libraries are compiled at `-O0` and may start from zeros rather
+than random values.
 
 ## Measured results
 
@@ -337,7 +396,8 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | the fetch replay on a micro-op cache data parity error is not built | a data parity error is still found beside the coverage test, over every stored micro-op of the lines a block uses, and turns the block into a miss that invalidates its window, so the parity check has not moved into the stream stage. The replay's priority against redirects, its directed cases (a replay meeting a back-end redirect in the same cycle and in the next), the `--parity-flips` run on streamed data that would exercise it, and the assertion that no micro-op of a block with a parity error reaches the queue are not written. Review findings R24 and R25 wait for it |
 | the rewritten micro-op cache decision and stream stages, their data capture registers, the handshake of `nfe_align` with its completion of a lone straddler from the I-cache tag stage, the drop of an ITLB walk accepted under another context and the reset term of the queue valids have no mutant rows of their own | rows 34, 36, 42, 133 and 135 to 142 left the table with their lines, and no draw has been made over the new lines |
 | `nfe_bpu` drives `s0_wr` to the FTQ from its inputs `ftq.full`, `redirect.valid`, `redirect.halted` and the BTB and indirect-table write enables and banks of `nfe_ctrl`, and the two read ports of `nfe_ftq` (`rd_icache`, `rd_align`) return an entry for an index given in the same cycle, with the s1 rewrite bypassed into it. Neither is one of the boundary exceptions of "Unit boundaries" in the architecture document | the bank conflict would need the banks that training writes in the next cycle from `nfe_ctrl`, registered in `nfe_bpu`, and the BPU bench presents its writes in the cycle of the lookup they meet. The read ports would need `nfe_icache` and `nfe_align` to give the index a cycle early, so that the FTQ registers the entry and the s1 rewrite |
-| layout (`make pnr`) and the gate-level check of the synthesized netlist not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
+| layout (`make pnr`) not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
+| the gate-level check (`make gates`) has not passed on the synthesized netlist | Icarus needs about 17 GB for the 1.66 million cells and stopped at its limit, and the Verilator build of the harness from the netlist was not completed (see "Gate-level check") |
 | the observation point `u_icache_fill_if` of the interface specification, which shows each fill buffer allocation with the FTQ entry of the allocating lookup, is not in the design | the harness cannot see which lookup allocated a read, so its check of `arprot` bit 0 falls back on the blocks of the read's line (see the weaknesses). `dv/harness/nfe_fill_monitor.sv` is built in, and the check takes the allocations from it, once `nfe_top` declares the instance |
 | mutant rows 143, 145 and 150 of the ITLB and the I-cache tag stage survive | rows 143 and 145 let a walk fault record clear early or a lookup beside an install start a walk, which only adds walks. Row 150 drops the wrong set on a data parity error in the second line of a crossing block, which no run produces; see the notes of the rows |
 | no stall event counts replayed lookups | the nine events of the interface have no such event; the harness counts them from the observation points |
