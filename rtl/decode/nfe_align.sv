@@ -153,10 +153,14 @@ module nfe_align
     if (pop) begin
       for (int i = 0; i < PRED_DEPTH - 1; i++) entries[i] = entries[i+1];
     end
-    if (lookup.valid) begin
-      entries[pred_count_q-PRED_CNT_W'(pop)].end_off = ftq_rd.pred.end_off;
-      entries[pred_count_q-PRED_CNT_W'(pop)].taken   = ftq_rd.pred.taken;
-      entries[pred_count_q-PRED_CNT_W'(pop)].target  = ftq_rd.pred.target;
+    for (int i = 0; i < PRED_DEPTH; i++) begin
+      if (lookup.valid && pred_count_q - PRED_CNT_W'(pop) == PRED_CNT_W'(i)) begin
+        entries[i] = '{
+            end_off: ftq_rd.pred.end_off,
+            taken: ftq_rd.pred.taken,
+            target: ftq_rd.pred.target
+        };
+      end
     end
     pred_q <= entries;
   end
