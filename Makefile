@@ -127,5 +127,34 @@ synth:
 	  TMPDIR=/tmp sta -no_init -no_splash -exit syn/sta.tcl > $(ORFS_REPORTS)/synth_sta.log
 	syn/report.py $(ORFS_REPORTS)/synth_stat.txt $(ORFS_REPORTS)/synth_wc_paths.txt $(SYNTH_TOP)
 
+# layout, outside CI: the whole design is past what the flow routes here, so every unit is laid
+# out alone from its partition top, with the same config and syn/unit.sdc, one unit after the
+# other, and UNIT=<module> takes one. a unit past 40,000 cells takes the smallest sizes of its
+# parameters that CI tests, given in PNR_PARAMS_<module>
+PNR_UNITS := nfe_ctrl nfe_itlb nfe_align nfe_ftq nfe_decode nfe_uopq nfe_bpu nfe_icache nfe_uoc
+PNR_PARAMS_nfe_ftq := FTQ_DEPTH 16 TAGE_TABLES 4
+PNR_PARAMS_nfe_bpu := FTQ_DEPTH 16 TAGE_TABLES 4
+PNR_PARAMS_nfe_uopq := FTQ_DEPTH 16
+PNR_PARAMS_nfe_uoc := UOC_SETS 16
+
+PNR_VARIANT = $(UNIT)_layout
+PNR_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD)/orfs) \
+  FLOW_VARIANT=$(PNR_VARIANT) NFE_UNIT=$(UNIT) NFE_PARAMS="$(PNR_PARAMS_$(UNIT))"
+
 pnr:
-	TERM=xterm TMPDIR=/tmp $(ORFS_MAKE)
+ifeq ($(UNIT),)
+	@status=0; passed=0; failed=0; \
+	for unit in $(PNR_UNITS); do \
+	  if $(MAKE) --no-print-directory pnr UNIT=$$unit; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); status=1; fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; exit $$status
+else
+	TERM=xterm TMPDIR=/tmp $(PNR_MAKE) || true
+	NFE_UNIT=$(UNIT) NFE_RESULTS=$(BUILD)/orfs/results/asap7/natchez_fe/$(PNR_VARIANT) \
+	  NFE_LOGS=$(BUILD)/orfs/logs/asap7/natchez_fe/$(PNR_VARIANT) \
+	  NFE_LIBS_WC="$$($(PNR_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  NFE_LIBS_BC="$$($(PNR_MAKE) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	  openroad -no_init -no_splash -exit syn/pnr_check.tcl > $(BUILD)/orfs/reports/asap7/natchez_fe/$(PNR_VARIANT)/layout_check.txt 2>&1; \
+	  status=$$?; grep -E '^(PASS|FAIL) |layout:' $(BUILD)/orfs/reports/asap7/natchez_fe/$(PNR_VARIANT)/layout_check.txt; exit $$status
+endif

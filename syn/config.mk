@@ -14,7 +14,11 @@ ifneq ($(NFE_UNIT),)
 export DESIGN_NAME = $(NFE_UNIT)_part
 export VERILOG_FILES += $(NFE_ROOT)/syn/units/$(NFE_UNIT)_part.sv
 export SDC_FILE = $(NFE_ROOT)/syn/unit.sdc
+export PRE_CTS_TCL = $(NFE_ROOT)/syn/cts_reference.tcl
 endif
+
+# reduced sizes of a layout, as a list of parameter names and values
+export VERILOG_TOP_PARAMS = $(NFE_PARAMS)
 
 export SYNTH_HDL_FRONTEND = slang
 # drops only yosys's generic abc pass, the flow still maps every module with abc

@@ -1,10 +1,10 @@
 source [file join $::env(NFE_ROOT) syn units boundary.sdc]
 
 # i-cache lookup and line reports
-set_input_delay -clock core_clk -max $arrival(launch_start) [get_ports lookup_read_start_i*]
-set_input_delay -clock core_clk -max $arrival(context) [get_ports {lookup_translated_i lookup_asid_i*}]
-set_input_delay -clock core_clk -max $arrival(tag_stage) [get_ports {inval_* lookup_read_i lookup_valid_i lookup_pred_i* lookup_fault_i lookup_level_i* lookup_global_page_i lookup_line_cross_i lookup_line_set_i* lookup_line_way_i*}]
+set_input_delay -clock core_clk {*}$port_reference -max $arrival(launch_start) [get_ports lookup_read_start_i*]
+set_input_delay -clock core_clk {*}$port_reference -max $arrival(context) [get_ports {lookup_translated_i lookup_asid_i*}]
+set_input_delay -clock core_clk {*}$port_reference -max $arrival(tag_stage) [get_ports {inval_* lookup_read_i lookup_valid_i lookup_pred_i* lookup_fault_i lookup_level_i* lookup_global_page_i lookup_line_cross_i lookup_line_set_i* lookup_line_way_i*}]
 
 # credit compare
-set_input_delay -clock core_clk -max $arrival(credit) [get_ports {stream_expect_idx_i* stream_free_i* stream_open_i}]
-set_output_delay -clock core_clk -max [expr {$clk_period - $arrival(producer_valid)}] [get_ports stream_valid_o]
+set_input_delay -clock core_clk {*}$port_reference -max $arrival(credit) [get_ports {stream_expect_idx_i* stream_free_i* stream_open_i}]
+set_output_delay -clock core_clk {*}$port_reference -max [expr {$clk_period - $arrival(producer_valid)}] [get_ports stream_valid_o]

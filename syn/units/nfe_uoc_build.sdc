@@ -1,4 +1,4 @@
 source [file join $::env(NFE_ROOT) syn units boundary.sdc]
 
 # i-cache line reports
-set_input_delay -clock core_clk -max $arrival(tag_stage) [get_ports inval_*]
+set_input_delay -clock core_clk {*}$port_reference -max $arrival(tag_stage) [get_ports inval_*]

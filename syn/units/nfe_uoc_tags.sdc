@@ -1,4 +1,4 @@
 source [file join $::env(NFE_ROOT) syn units boundary.sdc]
 
 # i-cache line reports and the lookup read, which nfe_uoc passes on unchanged
-set_input_delay -clock core_clk -max $arrival(tag_stage) [get_ports {inval_* lk_read_i}]
+set_input_delay -clock core_clk {*}$port_reference -max $arrival(tag_stage) [get_ports {inval_* lk_read_i}]
