@@ -134,7 +134,7 @@ synth:
 PNR_UNITS := nfe_ctrl nfe_itlb nfe_align nfe_ftq nfe_decode nfe_uopq nfe_bpu nfe_icache nfe_uoc
 PNR_PARAMS_nfe_ftq := FTQ_DEPTH 16 TAGE_TABLES 4
 PNR_PARAMS_nfe_bpu := FTQ_DEPTH 16 TAGE_TABLES 4
-PNR_PARAMS_nfe_uopq := FTQ_DEPTH 16
+PNR_PARAMS_nfe_uopq := FTQ_DEPTH 16 DEPTH 16
 PNR_PARAMS_nfe_uoc := UOC_SETS 16
 
 PNR_VARIANT = $(UNIT)_layout

@@ -1046,6 +1046,13 @@ once, in ``syn/units/boundary.sdc``. The ``syn/units/<module>.sdc`` of the
 driving unit sets an output delay of the cycle less that time, and that of
 each receiving unit an input delay of that time.
 
+The same budgets hold in the layout of a unit (``make pnr``). Once the clock
+tree of the unit is built, its port delays are taken from the clock at the
+register with the median insertion delay instead of the clock at the clock
+port, because the registers of the neighbouring units that drive and take the
+ports sit on the same balanced tree. Before the tree is built the two are the
+same.
+
 A unit that can stop a sender drives its ready from a flop and takes a
 transfer that arrives in the cycle after ready fell into a skid register, as
 ``nfe_decode`` does toward ``nfe_align``. A unit does not gate a valid, a take

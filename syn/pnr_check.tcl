@@ -65,7 +65,19 @@ foreach corner {WC BC} {
   verdict [expr {$setup >= 0}] "setup $corner" [format "worst slack %.1f ps" $setup]
   verdict [expr {$hold >= 0}] "hold $corner" [format "worst slack %.1f ps" $hold]
 }
+# the reset input gates some valid outputs in the same cycle, so the worst path that leaves
+# another startpoint is given as well
+group_path -name reset -from [get_ports rst_i]
+foreach corner {WC BC} {
+  set path [find_timing_paths -path_delay max -corner $corner -path_group core_clk]
+  if {$path ne ""} {
+    puts [format "%s setup %s without rst_i: worst slack %.1f ps, %s to %s" $::env(NFE_UNIT) $corner \
+      [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
+  }
+}
 report_checks -path_delay max -corner WC -fields {fanout} -digits 1
+report_checks -path_delay max -corner WC -path_group core_clk -fields {fanout} -digits 1
 report_checks -path_delay min -corner BC -digits 1
 
 set cells 0
@@ -74,6 +86,9 @@ foreach inst [[ord::get_db_block] getInsts] {
     incr cells
   }
 }
-puts [format "%s layout: %d cells, core %s" $::env(NFE_UNIT) $cells [ord::get_core_area]]
+set core [[[ord::get_db_block] getCoreArea] dx]
+set core_height [[[ord::get_db_block] getCoreArea] dy]
+puts [format "%s layout: %d cells, core %.1f by %.1f um" $::env(NFE_UNIT) $cells \
+  [ord::dbu_to_microns $core] [ord::dbu_to_microns $core_height]]
 
 exit [expr {$failures > 0}]

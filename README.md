@@ -111,7 +111,7 @@ waived rows and the listed rows 143, 145 and 150), 0 not run.
 | `make model` | runs the Murphi inclusion models (outside CI, needs Debian's rumur) |
 | `make synth` | OpenROAD-flow-scripts synthesis on ASAP7 with `syn/config.mk`, then OpenSTA at the slow corner, and a report of the totals, the worst path and each unit (outside CI, about an hour) |
 | `make synth UNIT=<module>` | the same for one unit alone, from its partition top in `syn/units`, with the boundary budgets of `syn/unit.sdc` and the exception arrival times of `syn/units/boundary.sdc`, and a table of its submodules instead of the units |
-| `make pnr` | the whole flow (outside CI, not completed, see the known issues) |
+| `make pnr` | the layout of every unit alone with the stock flow and the check of each (outside CI, see "Layout"), `make pnr UNIT=<module>` for one unit |
 | `make gates` | the gate-level check of the synthesized netlist, reset from X in Icarus and one harness run (outside CI, see below) |
 
 `obj/nfe_harness --elf sw/calltree.elf --seed 11 --resolve 8:40 --ready 70`
@@ -182,6 +182,56 @@ Neither part checks timing (no SDF is read), and the harness run in Verilator
 has no X. The libraries are compiled at `-O0` and may start from zeros rather
 than random values.
 
+## Layout
+
+`make pnr` lays out every unit alone, one after the other, from its partition
+top in `syn/units`, with the same `syn/config.mk` and `syn/unit.sdc` as
+`make synth UNIT=<module>`. The whole design (1,656,039 cells in `make synth`)
+is far past the 40,000 cells at which the specification allows a layout by
+unit or at reduced sizes, and a layout of about 60,000 cells takes 18 GB here.
+Units past 40,000 cells are laid out at the smallest sizes of their parameters
+(`PNR_PARAMS_<module>` in the Makefile): `nfe_ftq` and `nfe_bpu` with
+`FTQ_DEPTH` 16 and `TAGE_TABLES` 4, `nfe_uopq` with `FTQ_DEPTH` 16 and a queue
+`DEPTH` of 16, and `nfe_uoc` with `UOC_SETS` 16. The CI sweeps test these sizes
+except the queue depth of 16, which no simulation runs. `nfe_icache`,
+`nfe_align` and `nfe_decode` have no size parameter and are laid out whole.
+
+After the flow, `syn/pnr_check.tcl` reads the final database with its
+extracted parasitics and prints a PASS or FAIL line for each check: every
+signal net has a wire, the detailed router ended with no violation, and setup
+and hold slack are not negative at the WC and BC corners. A unit passes when
+every line passes, and a flow that stops before its final database fails its
+unit. `make pnr` ends with `N passed, N failed` and fails when a unit fails.
+The check also prints the worst setup path that does not start at `rst_i`,
+because the reset gates some valid outputs in the same cycle (see the known
+issues).
+
+Until the clock tree is built, the port delays count from the clock at the
+unit's clock port, as in synthesis. `syn/cts_reference.tcl` then takes the
+register clock pin with the median insertion delay as the reference pin of
+every port delay and reads `syn/unit.sdc` again, because the registers of the
+neighbouring units that drive and take the ports sit on the same balanced
+tree. The delays themselves are unchanged. Counted from the clock port, every
+input that reaches a register through a few gates needed about 150 ps of hold
+buffers, the first `nfe_ctrl` run stopped at the hold repair's buffer limit,
+and a registered output lost the insertion delay from its budget.
+
+| unit | sizes | cells | routing, DRC | setup WC, BC (ps) | hold WC, BC (ps) | worst setup path without `rst_i`, WC (ps) | time, peak memory | result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `nfe_ctrl` | whole | 10,854 | pass, 0 | -25.8, +42.3 | +31.2, +37.3 | -25.8, `redirect.ftq_idx` to `redirect_ftq_idx_o` | 11.5 min, 5.6 GB | FAIL |
+| `nfe_itlb` | whole | 24,816 | pass, 0 | -123.0, -63.4 | +75.5, +51.6 | +11.1, `csr_satp_i` to the PMP group results | 21.6 min, 10.9 GB | FAIL |
+DECODE_ROW
+The other units were not laid out here (see the known issues). Their floorplans
+and power grids were built with the same settings apart from
+`REMOVE_ABC_BUFFERS=1`, which skips the timing repair of the floorplan step
+to save time: `nfe_bpu` at its reduced sizes (129,215 cells, 62 macros),
+`nfe_ftq` at its reduced sizes (76,463 cells, 9 macros) and `nfe_icache`
+(16 macros). Each power grid was inserted without an unrepaired channel,
+with the macro halo of 2 um unchanged. The channel that stopped the
+whole-design layout at its power grid (PDN-0179) lay between macros of the
+whole design, whose floorplan is no longer built. The rows above are from
+runs of `make pnr UNIT=<module>` with 8 threads, beside other builds.
+
 ## Measured results
 
 Every figure comes from a line of `dv/tests/cases/top_runs.txt`, run by
@@ -220,7 +270,7 @@ point.
 | micro-op cache hits held behind a fault micro-op | result only | 166 held hits behind 83 of the 84 fault micro-ops (`fault_hit_younger`, the first blocks of the hot code). With `uop_ready_i` high half of the time, 127 of the 166 were decided before the fault was delivered | `--elf obj/cases/fault_hit_younger.elf --seed 1 --expect-held-hits 70` and the line after it with `--ready 50` |
 | line and branch coverage of the RTL | 90% | 98.3% of lines and 96.6% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
 | synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -3,869.0 ps, 1,656,039 cells, 361,695 um2, 174 macros, 169,714 flop bits. At the start of this release's work, -5,900.4 ps, 2,274,288 cells, 416,925 um2, 174 macros, 154,244 flop bits. The worst path runs inside the micro-op cache build, from its write-phase register through the tag search and line assembly to the metadata register files, and the worst input path from `satp_i` through the I-cache, the decision stage and the build to the same register files (-2,004.7 ps). No path leaves a register of the decision stage for `nfe_align` | `make synth` |
-| synthesis of each unit alone at the slow corner, 2.5 ns, with the boundary budgets | no negative slack | see the table below; only `nfe_itlb` meets it | `make synth UNIT=<module>` |
+| synthesis of each unit alone at the slow corner, 2.5 ns, with the boundary budgets | no negative slack | see the table below; only `nfe_itlb` and `nfe_decode` meet it | `make synth UNIT=<module>` |
 | synthesis before the micro-op cache and the tagged tables were merged | no negative slack | worst setup slack -340.3 ps (from `satp_i` through the ITLB match into the I-cache PLRU state), 1,053,512 cells, 171,343 um2, 32 macros | `make synth` of an earlier release |
 
 `make synth` and `make synth UNIT=<module>` print cells, area, flop bits and
@@ -229,9 +279,10 @@ start of this release's work and at its end. The unit figures are the worst
 setup slack of each unit synthesized alone (`make synth UNIT=<module>`) at the
 start of this release's work and now. The whole design, `nfe_icache`,
 `nfe_uoc`, `nfe_uoc_decide` and `nfe_uoc_stream` were synthesized on the
-release tree. The other units were synthesized on earlier trees of this
-release and were not run again, and the figure of `nfe_itlb` predates the drop
-of a walk accepted under another context, which gave +129.6 ps alone. All
+release tree, and `nfe_decode`, `nfe_align` and `nfe_itlb` again on the tree
+after the decoder's fusion and packing moved into its first stage and the PMP
+compares moved into the ITLB lookup cycle. The other units were synthesized on
+earlier trees of this release and were not run again. All
 were taken with the default budgets of `syn/unit.sdc` (40% of the cycle in the
 driving unit, 60% in the receiving one) and the exception arrival times of
 `syn/units/boundary.sdc`, which hold the driver and every named receiver of
@@ -253,9 +304,9 @@ exception port as well.
 | `nfe_uopq` | 352,036 / 131,202 | 17,305 / 17,309 | -643.1 / -532.4 | 129,773 | `dec_uop_v_i` to `ev_full_o`, and the redirect to `uop_valid_o` (input to output) |
 | `nfe_ftq` | 242,179 / 241,583 | 24,515 / 24,515 | -553.2 / -487.3 | 243,171 | read ports, from the index to `rd_icache_start_o` and `rd_align_start_o` (input to output) |
 | `nfe_bpu` | 141,295 / 141,588 | 19,389 / 19,389 | -728.1 / -670.5 | 142,423 | BTB macro through the s1 override and the return-stack push to `s0_snap` |
-| `nfe_decode` | 85,779 / 91,314 | 5,075 / 6,272 | -467.1 / -466.7 | 93,042 | second stage (fusion, packing, carry merge) to `uop` |
+| `nfe_decode` | 85,779 / 91,314 | 5,075 / 6,272 | -467.1 / +283.3 | 62,499 | `hold_valid_q` to `uop_uop_o` (register to output, passes) |
 | `nfe_align` | 50,224 / 49,760 | 1,581 / 1,581 | -2,115.9 / -2,080.6 | 51,977 | block and decision inputs to the pop and the straddle report (input to output) |
-| `nfe_itlb` | 30,165 / 30,158 | 3,652 / 3,639 | -422.4 / +145.0 | 30,031 | `fetch_port.ppn` register through the PMP check to `fetch_port_cause_o` |
+| `nfe_itlb` | 30,165 / 30,158 | 3,652 / 3,639 | -422.4 / +273.4 | 25,310 | `csr_satp_i` through the PMP compare to the registered group results (input to register, passes) |
 | `nfe_ctrl` | 9,696 / 9,700 | 1,370 / 1,370 | -31.0 / -9.3 | 9,686 | redirect register to `redirect_ftq_idx_o`, which the FTQ takes at 100 ps |
 | decode skid, then decode-side queue register | 16,414 / 9,423 | 2,896 / 2,900 | | | |
 | top level | 1,804 / 2,114 | 0 / 0 | | | |
@@ -385,7 +436,6 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | `nfe_icache` alone misses 400 MHz at the slow corner by 18.7 ps (`make synth UNIT=nfe_icache`, worst path from the final end `ftq_rd_pred_i` to `uoc_lookup_line_way_o`) | the final end arrives at 1,600 ps and leaves the I-cache 350 ps for the crossing compare and the selects at the ports. `inval_valid_o` misses on the same path by 15.5 ps. `inval_set_o`, `uoc_lookup_valid_o`, `uoc_lookup_fault_o`, `uoc_lookup_line_set_o` and `inval_way_o` pass by 2.5, 6.8, 7.1, 9.7 and 27.6 ps, `blk_next_valid_o` by 241.9 ps and `ftq_pf_take_o` by 69.9 ps |
 | `nfe_ftq` alone misses 400 MHz at the slow corner by 487.3 ps (`make synth UNIT=nfe_ftq`, worst path from `rd_align_idx_i` to `rd_align_start_o`) | the read ports return an entry for an index given in the same cycle (see the line on the read ports below), and the s1 rewrite reaches `rd_align_pred_o` from `bpu_s1_pred_i` within the same cycle (-123.4 ps). Every exception port passes, the closest being `fetch_pf_start_o` (+5.1 ps) |
 | `nfe_bpu` alone misses 400 MHz at the slow corner by 670.5 ps (`make synth UNIT=nfe_bpu`, worst path from the BTB macro through `u_ras_ind` to `ftq_s0_snap_o`) | the return-stack snapshot of the s0 block takes the push or pop of the s1 block, so `s0_snap` waits on the BTB macro and the s1 override. The same macro output reaches `ftq_s1_pred_o` 439.1 ps late for its 1,000 ps and `ftq_s0_wr_o` 182.3 ps late for its 1,500 ps, and `ftq_s0_pred_o` leaves the successor-hint register `u_succ.buf_hit_q` 244.4 ps late for the 800 ps that the prefetch take leaves it |
-| `nfe_decode` alone misses 400 MHz at the slow corner by 466.7 ps (`make synth UNIT=nfe_decode`, worst path from the lane register to `uop_uop_o`) | the second stage (fusion, packing and the merge with the carry register) reaches `uop` about 470 ps after its 1,000 ps |
 | `nfe_uopq` alone misses 400 MHz at the slow corner by 532.4 ps (`make synth UNIT=nfe_uopq`, worst path from `dec_uop_v_i` to `ev_full_o`) | the full event and the delivered valids are computed from the writes and the redirect of the same cycle (`uop_valid_o` from `redirect_valid_i`, -147.8 ps), both input to output. The credit outputs and the producers' valids pass (+90.2 and +327.3 ps) |
 | `nfe_uoc_decide` alone misses 400 MHz at the slow corner by 1,213.3 ps (`make synth UNIT=nfe_uoc_decide`, worst path from `lookup_read_i` to `rd_en_o`) | the launch (`lookup_read_i`, at 1,950 ps) and the tag match of the launch cycle (`lookup_asid_i`, at 1,350 ps) drive the data macro read enables `rd_en_o` and `data_busy_o` in the same cycle, an input-to-output path (-1,213.3, -1,179.6 and, from `lookup_asid_i`, -1,142.1 ps). The tag-stage prediction `lookup_pred_i` reaches the decision registers 394.9 ps late, the worst register-to-register path runs from the coverage register `t2_match_q` to `hit_seq_q` (-103.3 ps), and `rd_row_o` leaves the pending count 39.6 ps late |
 | `nfe_uoc_stream` alone misses 400 MHz at the slow corner by 407.8 ps (`make synth UNIT=nfe_uoc_stream`, worst path from `load_take_i` to `stream_uop_o`) | a hit decided in the cycle before is selected from the capture registers into the queue write in the cycle it arrives when no hit waits. The registered decision of `nfe_uoc_decide` therefore reaches the queue through the stream stage within one cycle, and under the default budgets every such path is an input-to-output path with no time at all. The decision now registers the one-hot select, page offset and block offset of each lane of the first group, and what is left on the way is the 72-way OR of the capture registers with its fanout (-407.8 ps), the count compares for the lane valids, `last` and the predicted target (-297.8 ps), the FTQ index (-133.3 ps), the predicted taken bit (-108.2 ps) and `held` (-78.1 ps from the redirect). The picks cannot be handed over before the decision's register, because the coverage stage has them only 1,680 ps after the clock. The path needs a boundary exception across `nfe_uoc_decide`, `nfe_uoc_stream` and `nfe_uopq`, which has not been set. From the registers, `stream_uop_o` passes by 119.9 ps and `stream_valid_o` by 953.3 ps, and `stream_valid_o` passes by 172.6 ps from the decision inputs |
@@ -396,7 +446,9 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | the fetch replay on a micro-op cache data parity error is not built | a data parity error is still found beside the coverage test, over every stored micro-op of the lines a block uses, and turns the block into a miss that invalidates its window, so the parity check has not moved into the stream stage. The replay's priority against redirects, its directed cases (a replay meeting a back-end redirect in the same cycle and in the next), the `--parity-flips` run on streamed data that would exercise it, and the assertion that no micro-op of a block with a parity error reaches the queue are not written. Review findings R24 and R25 wait for it |
 | the rewritten micro-op cache decision and stream stages, their data capture registers, the handshake of `nfe_align` with its completion of a lone straddler from the I-cache tag stage, the drop of an ITLB walk accepted under another context and the reset term of the queue valids have no mutant rows of their own | rows 34, 36, 42, 133 and 135 to 142 left the table with their lines, and no draw has been made over the new lines |
 | `nfe_bpu` drives `s0_wr` to the FTQ from its inputs `ftq.full`, `redirect.valid`, `redirect.halted` and the BTB and indirect-table write enables and banks of `nfe_ctrl`, and the two read ports of `nfe_ftq` (`rd_icache`, `rd_align`) return an entry for an index given in the same cycle, with the s1 rewrite bypassed into it. Neither is one of the boundary exceptions of "Unit boundaries" in the architecture document | the bank conflict would need the banks that training writes in the next cycle from `nfe_ctrl`, registered in `nfe_bpu`, and the BPU bench presents its writes in the cycle of the lookup they meet. The read ports would need `nfe_icache` and `nfe_align` to give the index a cycle early, so that the FTQ registers the entry and the s1 rewrite |
-| layout (`make pnr`) not run | the synthesized design has about a million cells, far beyond what the flow routes here; the flow would run unit by unit or at reduced sizes, which is not set up |
+| `make pnr` fails: no unit layout passes its check | see "Layout". `nfe_ctrl` misses setup at WC by 25.8 ps on `redirect_ftq_idx_o`, whose 100 ps budget is less than the 110 ps clock-to-output of its register at WC. `nfe_itlb` misses by 123.0 ps at WC and 63.4 ps at BC on the path from `rst_i` to `l2tlb_req_valid_o` (see the next line), and passes on every other path (+11.1 ps at WC). DECODE_ISSUE |
+| `rst_i` gates valid outputs in the same cycle (`l2tlb_req_valid_o` of `nfe_itlb`, and the valids of the other units that must be quiet in the first reset cycle) | the port must be quiet from the first cycle of reset, before any register has been reset, so the path from `rst_i` to the port is combinational. Under the unit budgets an input-to-output path has no time, and synthesis does not time paths from `rst_i` because the reset is buffered only in the layout |
+| `nfe_align`, `nfe_ftq`, `nfe_uopq`, `nfe_bpu`, `nfe_icache` and `nfe_uoc` have not been laid out | at the sizes of `make pnr` they synthesize to 51,977, 76,463, 68,651, 129,215, 262,812 and 483,935 cells, and the layouts run here took 5.6 GB for 10,854 cells and 10.9 GB for 24,816, so the larger units would need more memory than the 24 GB of this machine or many hours each. A run of `nfe_align` was stopped in placement to make room for `nfe_decode`. Each of these units also misses 400 MHz in synthesis alone at these sizes (`NFE_PARAMS="<sizes>" make synth UNIT=<module>`: -429.0 ps for `nfe_ftq`, -185.0 for `nfe_uopq`, -670.5 for `nfe_bpu`, -3,212.4 for `nfe_uoc`, and the full-size figures of `nfe_align` and `nfe_icache` above), so its layout would fail the setup check. `make pnr` runs them all, one after the other |
 | the gate-level check (`make gates`) has not passed on the synthesized netlist | Icarus needs about 17 GB for the 1.66 million cells and stopped at its limit, and the Verilator build of the harness from the netlist was not completed (see "Gate-level check") |
 | the observation point `u_icache_fill_if` of the interface specification, which shows each fill buffer allocation with the FTQ entry of the allocating lookup, is not in the design | the harness cannot see which lookup allocated a read, so its check of `arprot` bit 0 falls back on the blocks of the read's line (see the weaknesses). `dv/harness/nfe_fill_monitor.sv` is built in, and the check takes the allocations from it, once `nfe_top` declares the instance |
 | mutant rows 143, 145 and 150 of the ITLB and the I-cache tag stage survive | rows 143 and 145 let a walk fault record clear early or a lookup beside an install start a walk, which only adds walks. Row 150 drops the wrong set on a data parity error in the second line of a crossing block, which no run produces; see the notes of the rows |
@@ -432,6 +484,7 @@ runs, none of which fails a test:
 | Spike turns an NA4 write into NAPOT at 4 KiB granularity, so no harness run shows the design an NA4 entry | the NA4-reads-as-OFF rule rests on the directed PMP bench |
 | the pipeline Murphi model folds align and the two decode stages into two stages, before a third for the build's group register | see `doc/inclusion.rst` |
 | the FTQ proofs run at depths 16 and 20 only, the queue proof runs at a depth of 24 and carries one payload bit, and the micro-op cache proof runs at two ways and is bounded at 8 cycles without the data macros and stream stage | the first line write is reachable in cycle 6, so the bound never reaches the removal of a line that was already valid; see `doc/formal.rst` |
+| Verilator 5.052 does not bound a write through a variable index into a field of a packed array element, where SystemVerilog ignores an index out of range | before reset, registers start from random values, and such a write in `nfe_align` wrote past its array and crashed the TAGE_TABLES 8 sweep at seed 44. That write is now decoded. The other writes through a variable index have not been checked for it, and no sanitizer build of the harness is run |
 | a unit bench of `make test` has no time limit of its own, and a harness run blocked in a call does not use processor time | it would hold CI until the run's overall time limit, which fails it |
 | the `ftq-smoke` bench of the mutant table takes Verilator's default seed | its runs repeat only while that default stays fixed |
 | mutants 4 and 28 are waived; their miters prove them equivalent only under an assumption on the BTB entries that hit, which `nfe_ctrl_chk` and `nfe_bpu_chk` assert in simulation and no proof covers | the assumption would need an invariant over every way and set of the BTB and over the FTQ metadata; see `doc/mutants.rst` |
