@@ -151,10 +151,11 @@ ifeq ($(UNIT),)
 	echo "$$passed passed, $$failed failed"; exit $$status
 else
 	TERM=xterm TMPDIR=/tmp $(PNR_MAKE) || true
+	mkdir -p $(BUILD)/orfs/reports/asap7/natchez_fe/$(PNR_VARIANT)
 	NFE_UNIT=$(UNIT) NFE_RESULTS=$(BUILD)/orfs/results/asap7/natchez_fe/$(PNR_VARIANT) \
 	  NFE_LOGS=$(BUILD)/orfs/logs/asap7/natchez_fe/$(PNR_VARIANT) \
 	  NFE_LIBS_WC="$$($(PNR_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  NFE_LIBS_BC="$$($(PNR_MAKE) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
 	  openroad -no_init -no_splash -exit syn/pnr_check.tcl > $(BUILD)/orfs/reports/asap7/natchez_fe/$(PNR_VARIANT)/layout_check.txt 2>&1; \
-	  status=$$?; grep -E '^(PASS|FAIL) |layout:' $(BUILD)/orfs/reports/asap7/natchez_fe/$(PNR_VARIANT)/layout_check.txt; exit $$status
+	  status=$$?; grep -E '^(PASS|FAIL) |layout:|without rst_i' $(BUILD)/orfs/reports/asap7/natchez_fe/$(PNR_VARIANT)/layout_check.txt; exit $$status
 endif
