@@ -90,8 +90,8 @@ proof (540 s in `make formal`) and of a mutant's test run (`MUTANT_TIMEOUT`,
 proof).
 
 `.ci/run` on a clean clone of this release with an empty HOME, on the 8-core
-machine with nothing else running, took 21.5 minutes and ended with 296
-passed, 0 failed. Coverage was 98.3% of lines and 96.6% of branches, and the
+machine with nothing else running, took 20.8 minutes and ended with 296
+passed, 0 failed. Coverage was 98.6% of lines and 96.9% of branches, and the
 mutant table ended with 115 killed, 5 proved equivalent and 5 surviving (the 2
 waived rows and the listed rows 143, 145 and 150), 0 not run.
 
@@ -269,7 +269,7 @@ point.
 | lookups replayed by a BTB or indirect-table write | result only | 2 in 150 cycles with such a write (uoc_half), 34 in 797 (calltree), where 232 further lookups read a bimodal or tagged row in the cycle of its write | same lines |
 | block-start traps, exception and interrupt redirects at offset 0 with training caught up | result only | 435, 463 and 448 of 480 traps (`trap_block_starts`), of which the next entry's training step wrote an array in 252, 257 and 265, and 59 of 97 redirects at offset 0 (`exception_interrupt_block_start`) | `--elf obj/cases/trap_block_starts.elf --seed 1 --ready 100 --resolve 2:12 --expect-block-start-traps 350` and the two lines after it, `--elf obj/cases/exception_interrupt_block_start.elf --seed 9 --ready 100 --resolve 2:12 --interrupts 40 --debug-halts 10 --expect-block-start-traps 40` |
 | micro-op cache hits held behind a fault micro-op | result only | 166 held hits behind 83 of the 84 fault micro-ops (`fault_hit_younger`, the first blocks of the hot code). With `uop_ready_i` high half of the time, 127 of the 166 were decided before the fault was delivered | `--elf obj/cases/fault_hit_younger.elf --seed 1 --expect-held-hits 70` and the line after it with `--ready 50` |
-| line and branch coverage of the RTL | 90% | 98.3% of lines and 96.6% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
+| line and branch coverage of the RTL | 90% | 98.6% of lines and 96.9% of branches (Verilator counts procedural blocks as lines; the package's branch count of 2 of 4 is below 90% on its own) | `make coverage` |
 | synthesis of the whole design at the slow corner, 2.5 ns, before placement | no negative slack | worst setup slack -3,869.0 ps, 1,656,039 cells, 361,695 um2, 174 macros, 169,714 flop bits. At the start of this release's work, -5,900.4 ps, 2,274,288 cells, 416,925 um2, 174 macros, 154,244 flop bits. The worst path runs inside the micro-op cache build, from its write-phase register through the tag search and line assembly to the metadata register files, and the worst input path from `satp_i` through the I-cache, the decision stage and the build to the same register files (-2,004.7 ps). No path leaves a register of the decision stage for `nfe_align` | `make synth` |
 | synthesis of each unit alone at the slow corner, 2.5 ns, with the boundary budgets | no negative slack | see the table below; only `nfe_itlb` and `nfe_decode` meet it | `make synth UNIT=<module>` |
 | synthesis before the micro-op cache and the tagged tables were merged | no negative slack | worst setup slack -340.3 ps (from `satp_i` through the ITLB match into the I-cache PLRU state), 1,053,512 cells, 171,343 um2, 32 macros | `make synth` of an earlier release |
