@@ -221,6 +221,7 @@ and a registered output lost the insertion delay from its budget.
 | `nfe_ctrl` | whole | 10,854 | pass, 0 | -25.8, +42.3 | +31.2, +37.3 | -25.8, `redirect.ftq_idx` to `redirect_ftq_idx_o` | 11.5 min, 5.6 GB | FAIL |
 | `nfe_itlb` | whole | 24,816 | pass, 0 | -123.0, -63.4 | +75.5, +51.6 | +11.1, `csr_satp_i` to the PMP group results | 21.6 min, 10.9 GB | FAIL |
 | `nfe_decode` | whole | 56,944 | pass, 0 | +11.5, +479.0 | +50.8, +43.7 | +11.5, `fuse_lead_q` to `uop_uop_o` | 62.3 min, 22.6 GB | PASS |
+| `nfe_align` | whole | 56,124 | pass, 0 | -2,100.0, -982.4 | +56.6, +43.2 | -2,100.0, `blk_start_i` to `uoc_dec_pop_o` | 66.9 min, 18.0 GB | FAIL |
 
 The other units were not laid out here (see the known issues). Their floorplans
 and power grids were built with the same settings apart from
@@ -447,9 +448,9 @@ weakness, with its reason. Failing tests stay in the suites and are listed in
 | the fetch replay on a micro-op cache data parity error is not built | a data parity error is still found beside the coverage test, over every stored micro-op of the lines a block uses, and turns the block into a miss that invalidates its window, so the parity check has not moved into the stream stage. The replay's priority against redirects, its directed cases (a replay meeting a back-end redirect in the same cycle and in the next), the `--parity-flips` run on streamed data that would exercise it, and the assertion that no micro-op of a block with a parity error reaches the queue are not written. Review findings R24 and R25 wait for it |
 | the rewritten micro-op cache decision and stream stages, their data capture registers, the handshake of `nfe_align` with its completion of a lone straddler from the I-cache tag stage, the drop of an ITLB walk accepted under another context and the reset term of the queue valids have no mutant rows of their own | rows 34, 36, 42, 133 and 135 to 142 left the table with their lines, and no draw has been made over the new lines |
 | `nfe_bpu` drives `s0_wr` to the FTQ from its inputs `ftq.full`, `redirect.valid`, `redirect.halted` and the BTB and indirect-table write enables and banks of `nfe_ctrl`, and the two read ports of `nfe_ftq` (`rd_icache`, `rd_align`) return an entry for an index given in the same cycle, with the s1 rewrite bypassed into it. Neither is one of the boundary exceptions of "Unit boundaries" in the architecture document | the bank conflict would need the banks that training writes in the next cycle from `nfe_ctrl`, registered in `nfe_bpu`, and the BPU bench presents its writes in the cycle of the lookup they meet. The read ports would need `nfe_icache` and `nfe_align` to give the index a cycle early, so that the FTQ registers the entry and the s1 rewrite |
-| `make pnr` fails: of the three units laid out, only `nfe_decode` passes its check | see "Layout". `nfe_ctrl` misses setup at WC by 25.8 ps on `redirect_ftq_idx_o`, whose 100 ps budget is less than the 110 ps clock-to-output of its register at WC. `nfe_itlb` misses by 123.0 ps at WC and 63.4 ps at BC on the path from `rst_i` to `l2tlb_req_valid_o` (see the next line), and passes on every other path (+11.1 ps at WC). `nfe_decode` passes every check. |
+| `make pnr` fails: of the four units laid out, only `nfe_decode` passes its check | see "Layout". `nfe_ctrl` misses setup at WC by 25.8 ps on `redirect_ftq_idx_o`, whose 100 ps budget is less than the 110 ps clock-to-output of its register at WC. `nfe_itlb` misses by 123.0 ps at WC and 63.4 ps at BC on the path from `rst_i` to `l2tlb_req_valid_o` (see the next line), and passes on every other path (+11.1 ps at WC). `nfe_align` misses by 2,100.0 ps at WC on its input-to-output path from the block inputs to the pop (see its synthesis line above). `nfe_decode` passes every check. |
 | `rst_i` gates valid outputs in the same cycle (`l2tlb_req_valid_o` of `nfe_itlb`, and the valids of the other units that must be quiet in the first reset cycle) | the port must be quiet from the first cycle of reset, before any register has been reset, so the path from `rst_i` to the port is combinational. Under the unit budgets an input-to-output path has no time, and synthesis does not time paths from `rst_i` because the reset is buffered only in the layout |
-| `nfe_align`, `nfe_ftq`, `nfe_uopq`, `nfe_bpu`, `nfe_icache` and `nfe_uoc` have not been laid out | at the sizes of `make pnr` they synthesize to 51,977, 76,463, 68,651, 129,215, 262,812 and 483,935 cells, and the layouts run here took 5.6 GB for 10,854 cells and 10.9 GB for 24,816, so the larger units would need more memory than the 24 GB of this machine (`nfe_decode` peaked at 22.6 GB for 56,944 cells) or many hours each. A run of `nfe_align` was stopped in placement to make room for `nfe_decode`. Each of these units also misses 400 MHz in synthesis alone at these sizes (`NFE_PARAMS="<sizes>" make synth UNIT=<module>`: -429.0 ps for `nfe_ftq`, -185.0 for `nfe_uopq`, -670.5 for `nfe_bpu`, -3,212.4 for `nfe_uoc`, and the full-size figures of `nfe_align` and `nfe_icache` above), so its layout would fail the setup check. `make pnr` runs them all, one after the other |
+| `nfe_ftq`, `nfe_uopq`, `nfe_bpu`, `nfe_icache` and `nfe_uoc` have not been laid out | at the sizes of `make pnr` they synthesize to 76,463, 68,651, 129,215, 262,812 and 483,935 cells, and the layouts run here took 5.6 GB for 10,854 cells and 10.9 GB for 24,816, so the larger units would need more memory than the 24 GB of this machine (`nfe_decode` peaked at 22.6 GB for 56,944 cells) or many hours each. Each of these units also misses 400 MHz in synthesis alone at these sizes (`NFE_PARAMS="<sizes>" make synth UNIT=<module>`: -429.0 ps for `nfe_ftq`, -185.0 for `nfe_uopq`, -670.5 for `nfe_bpu`, -3,212.4 for `nfe_uoc`, and the full-size figure of `nfe_icache` above), so its layout would fail the setup check. `make pnr` runs them all, one after the other |
 | the gate-level check (`make gates`) has not passed on the synthesized netlist | Icarus needs about 17 GB for the 1.66 million cells and stopped at its limit, and the Verilator build of the harness from the netlist was not completed (see "Gate-level check") |
 | the observation point `u_icache_fill_if` of the interface specification, which shows each fill buffer allocation with the FTQ entry of the allocating lookup, is not in the design | the harness cannot see which lookup allocated a read, so its check of `arprot` bit 0 falls back on the blocks of the read's line (see the weaknesses). `dv/harness/nfe_fill_monitor.sv` is built in, and the check takes the allocations from it, once `nfe_top` declares the instance |
 | mutant rows 143, 145 and 150 of the ITLB and the I-cache tag stage survive | rows 143 and 145 let a walk fault record clear early or a lookup beside an install start a walk, which only adds walks. Row 150 drops the wrong set on a data parity error in the second line of a crossing block, which no run produces; see the notes of the rows |
